@@ -147,6 +147,13 @@ package cyb_pkg;
     logic     chain_next;
   } desc_t;
 
+  // control word that travels with each codeword group down a stage
+  typedef struct packed {
+    logic                          valid;
+    logic [$clog2(NUM_GROUPS)-1:0] group;
+    desc_t                         desc;
+  } ctl_t;
+
   // per-block status word on status_o
   typedef struct packed {
     epoch_t                  epoch;
