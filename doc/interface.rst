@@ -142,12 +142,12 @@ Latency
 ~~~~~~~
 
 Row group g of B(n) leaves in cycle c(18n + g + LAT_TICKS) + R_IN + R_OUT.
-With the constants below, LAT_TICKS = 201 and R_IN + R_OUT = 4, so at full
-rate, with a tick in every cycle, the latency is 205 cycles. The output valid
+With the constants below, LAT_TICKS = 214 and R_IN + R_OUT = 4, so at full
+rate, with a tick in every cycle, the latency is 218 cycles. The output valid
 pattern is the input's taken-cycle pattern delayed by 4 cycles, with the
 ticks that carry no leaving row group left low.
 
-A block leaves only after 201 further ticks. After the last block of a burst
+A block leaves only after 214 further ticks. After the last block of a burst
 the upstream must send FLUSH_BLOCKS = 12 further blocks. Flush blocks must
 continue the staircase encoding from the last real block (for example, an
 all-zero payload encoded against it). The last passes over a block decode the
@@ -169,12 +169,13 @@ tau, and no write that lands in tau or later.
 =================  ======  =================================================
 Constant           Value   Meaning
 =================  ======  =================================================
-L_SOFT             24      soft stage, read to landing of its write
-L_HARD             13      hard stage, read to landing of its flips
-e_1 to e_4         2       extra spacing between stages s and s + 1
+L_SOFT             22      soft stage, read to landing of its write
+L_HARD             11      hard stage, read to landing of its flips
+e_1 to e_4         7, 7,   extra spacing between stages s and s + 1
+                   7, 2
 O_1                0       stage 1 offset
-O_s+1              O_s + 36 + e_s, so O = 0, 38, 76, 114, 152
-LAT_TICKS          201     O_5 + 36 + L_HARD
+O_s+1              O_s + 36 + e_s, so O = 0, 43, 86, 129, 167
+LAT_TICKS          214     O_5 + 36 + L_HARD
 R_IN, R_OUT        2, 2    register cycles at ingress and egress
 FLUSH_BLOCKS       12      ceil(LAT_TICKS / 18)
 =================  ======  =================================================
@@ -194,13 +195,13 @@ soft input r                              1
 syndrome and 8-of-432 tournament          5
 LRP column syndromes                      1
 decision syndrome                                1
-BCH lane: pattern syndrome to checked     10     10
+BCH lane: pattern syndrome to checked     8      8
 roots
 reliability look-up and metric            2
 best and competitor                       3
 extrinsic and write register              1
 guard and flip mask                              1
-total                                     24     13
+total                                     22     11
 ========================================  =====  =====
 
 Soft stages
@@ -481,7 +482,8 @@ HI word returns. CNT_CLEAR clears every counter and every latch.
 
 A status word is counted at the edge that ends its ``status_valid_o`` cycle.
 A missing or misplaced block-start in cycle c is counted at the edge that
-ends cycle c + 2. A read whose access phase is in a later cycle sees the
+ends cycle c + 2, and it is lost when the datapath reset is active in cycle
+c + 1 or c + 2. A read whose access phase is in a later cycle sees the
 count.
 
 Interrupt
@@ -495,9 +497,9 @@ IRQ_STATUS has two sticky causes:
   still go to the counters.
 * RESYNC is set by every missing or misplaced block-start.
 
-Causes are set at the edge where the event is counted. ``irq_o`` is the OR
-of IRQ_STATUS and IRQ_ENABLE bit by bit, and it follows the registers with no
-further delay. A write of 1 clears a cause.
+Causes are set at the edge where the event is counted. ``irq_o`` is high
+when some cause is set in IRQ_STATUS and enabled in IRQ_ENABLE, and it follows
+the registers with no further delay. A write of 1 clears a cause.
 
 APB behaviour
 ~~~~~~~~~~~~~
@@ -563,6 +565,8 @@ counter LO read and an increment                           the read returns the 
                                                            increment, and the latch its bits 47:32
 IRQ_STATUS write of 1 and a new event of that cause        the cause stays set
 APB reset and a status word or block-start event           the event is lost
+IRQ_CFG write and a status word                            the status word is compared with the old
+                                                           IRQ_CFG
 stage-4 correction and stage-3 plane update, one position  both write the same value, order free
 R4 copy and stage-3 plane update, one position             the update applies after the copy
 datapath reset and APB transfers                           independent

@@ -48,7 +48,7 @@ package cyb_pkg;
   localparam int unsigned D_SOFT_IN     = 1;   // r = sat(L + alpha * W)
   localparam int unsigned D_LRP         = 5;   // syndrome and 8-of-432 tournament
   localparam int unsigned D_LRP_SYND    = 1;   // LRP column syndromes, lane input
-  localparam int unsigned D_LANE        = 10;  // pattern syndrome, locator, roots, check
+  localparam int unsigned D_LANE        = 8;   // pattern syndrome, locator, roots, check
   localparam int unsigned D_METRIC      = 2;   // reliability look-up and metric sum
   localparam int unsigned D_BEST        = 3;   // best and competitor
   localparam int unsigned D_EXT         = 1;   // extrinsic and write register
@@ -60,7 +60,10 @@ package cyb_pkg;
   localparam int unsigned L_HARD        = D_READ + D_HARD_SYND + D_LANE + D_FLIP;
 
   // Extra spacing between stage s and s+1 (e_s). O_1 = 0, O_(s+1) = O_s + 36 + e_s.
-  localparam int unsigned E_GAP [NUM_STAGES-1] = '{2, 2, 2, 2};
+  // The latency allows about 25 ticks in all. They go between the soft stages,
+  // where each tick of spacing lets more of the previous pass's writes land
+  // before the next pass reads.
+  localparam int unsigned E_GAP [NUM_STAGES-1] = '{7, 7, 7, 2};
 
   function automatic int unsigned stage_offset(input int unsigned stage);
     int unsigned offset;
