@@ -3,12 +3,15 @@
 `ifndef CYB_ASSERT_SVH
 `define CYB_ASSERT_SVH
 
+// A check is off unless the reset was sampled high, so an X reset out of the
+// synchronizer at power-up, or the edge where the reset releases, never fires
+// it.
 `ifndef SYNTHESIS
 `define CYB_ASSERT(name, prop, clk, rst_n) \
-  name : assert property (@(posedge clk) disable iff (!(rst_n)) (prop)) \
+  name : assert property (@(posedge clk) disable iff ($sampled(rst_n) !== 1'b1) (prop)) \
     else $error("%m: %s", `"name`");
 `define CYB_COVER(name, prop, clk, rst_n) \
-  name : cover property (@(posedge clk) disable iff (!(rst_n)) (prop));
+  name : cover property (@(posedge clk) disable iff ($sampled(rst_n) !== 1'b1) (prop));
 `else
 `define CYB_ASSERT(name, prop, clk, rst_n)
 `define CYB_COVER(name, prop, clk, rst_n)
