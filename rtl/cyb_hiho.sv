@@ -1,0 +1,151 @@
+// Hard stage
+//
+// Decodes the 12 codewords of a group with the BCH lane on the empty pattern
+// and writes only the positions it corrects. The value written is the
+// complement of the bit we read, never a whole tile, so a correction that
+// another pass lands after our read is never undone. The lane already fails
+// a correction in a known-zero position; a disabled stage, a bypassed or an
+// invalid pair writes nothing and counts nothing.
+
+`include "cyb_assert.svh"
+
+module cyb_hiho
+  import cyb_pkg::*;
+#(
+    parameter int unsigned STAGE = 0
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  ctl_t                               ctl_i,
+    input  logic [CW_PER_TICK-1:0][CW_LEN-1:0] dec_i,
+    output ctl_t                               ctl_o,
+    output logic [CW_PER_TICK-1:0][CW_LEN-1:0] flip_o,
+    output logic [CW_PER_TICK-1:0][CW_LEN-1:0] flip_val_o,
+    output logic [CW_PER_TICK-1:0]             uncorr_o
+);
+
+  localparam int unsigned DELAY = D_HARD_SYND + D_LANE;
+
+  typedef logic [CW_PER_TICK-1:0][CW_LEN-1:0] group_bits_t;
+
+  // X_p of every position, wiring only
+  function automatic gf_t [CW_LEN-1:0] locator_table();
+    gf_t [CW_LEN-1:0] table_value;
+    for (int unsigned p = 0; p < CW_LEN; p++) table_value[p] = pos_locator(p);
+    return table_value;
+  endfunction
+
+  localparam gf_t [CW_LEN-1:0] LOCATOR = locator_table();
+
+  // Stage activity
+
+  logic active;
+
+  assign active = ctl_i.valid && ctl_i.desc.valid && ctl_i.desc.profile.hard_en[STAGE]
+                  && !ctl_i.desc.profile.bypass;
+
+  // Decision syndrome
+
+  synd_t [CW_PER_TICK-1:0] synd_d;
+  synd_t [CW_PER_TICK-1:0] synd_q;
+
+  for (genvar u = 0; u < CW_PER_TICK; u++) begin : g_synd
+    cyb_synd432 u_synd (
+        .word_i(dec_i[u]),
+        .synd_o(synd_d[u])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    synd_q <= synd_d;
+  end
+
+  // Side band: control, activity and the bits as read
+
+  ctl_t        [DELAY-1:0] ctl_q;
+  logic        [DELAY-1:0] active_q;
+  group_bits_t [DELAY-1:0] dec_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_q    <= '0;
+      active_q <= '0;
+    end else begin
+      ctl_q    <= {ctl_q[DELAY-2:0], ctl_i};
+      active_q <= {active_q[DELAY-2:0], active};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    dec_q <= {dec_q[DELAY-2:0], dec_i};
+  end
+
+  // Lanes on the empty pattern
+
+  bch_result_t [CW_PER_TICK-1:0] result;
+
+  for (genvar u = 0; u < CW_PER_TICK; u++) begin : g_lane
+    cyb_bch_lane u_lane (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .lane_idx_i   (tp_t'(0)),
+        .valid_i      (active_q[0]),
+        .tp_i         (tp_t'(1)),
+        .chain_start_i(ctl_q[0].desc.chain_start),
+        .synd_i       (synd_q[u]),
+        .lrp_synd_i   ('0),
+        .result_o     (result[u])
+    );
+  end
+
+  // Guard and flip mask
+
+  group_bits_t                   flip_d;
+  logic        [CW_PER_TICK-1:0] uncorr_d;
+  logic                          active_out;
+
+  assign active_out = active_q[DELAY-1];
+
+  // The lane leaves its unused entries zero, and they can sit at any index of
+  // loc, so we compare all four entries instead of the first count. Zero is
+  // no position's locator.
+  always_comb begin
+    for (int u = 0; u < CW_PER_TICK; u++) begin
+      uncorr_d[u] = active_out && !result[u].ok;
+      for (int p = 0; p < CW_LEN; p++) begin
+        flip_d[u][p] = 1'b0;
+        for (int e = 0; e < BCH_T; e++) begin
+          if (result[u].loc[e] == LOCATOR[p]) flip_d[u][p] = 1'b1;
+        end
+        flip_d[u][p] = flip_d[u][p] && active_out && result[u].ok;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_o    <= '0;
+      flip_o   <= '0;
+      uncorr_o <= '0;
+    end else begin
+      ctl_o    <= ctl_q[DELAY-1];
+      flip_o   <= flip_d;
+      uncorr_o <= uncorr_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    flip_val_o <= ~dec_q[DELAY-1];
+  end
+
+  // Assertions
+
+  for (genvar u = 0; u < CW_PER_TICK; u++) begin : g_check
+    `CYB_ASSERT(a_at_most_four_flips, $countones(flip_o[u]) <= BCH_T, clk_i, rst_ni)
+    `CYB_ASSERT(a_no_flip_on_failure, !(uncorr_o[u] && |flip_o[u]), clk_i, rst_ni)
+  end
+
+  `CYB_ASSERT(a_quiet_when_inactive, !ctl_o.valid |-> (flip_o == '0 && uncorr_o == '0), clk_i,
+              rst_ni)
+
+endmodule
