@@ -1,0 +1,217 @@
+# Cayambe-SDFEC build, check and implementation targets
+#
+# CI runs lint, test and elab. Every check prints "PASS name" or "FAIL name",
+# and each group ends with "N passed, N failed".
+#
+# Test owners add make fragments (dv/model/model.mk, dv/harness/harness.mk,
+# dv/unit/<unit>/unit.mk). A fragment defines its test targets and appends
+# their names to TESTS. A test target must print "PASS <target>" when it
+# passes and "FAIL <target>" when it runs and fails, including on an
+# assertion or its cycle watchdog. It reads the design only through
+# $(SIM_LIST) or $(RTL_DIR), and builds below $(BUILD_DIR)/, because the
+# mutant runner points both at a modified copy.
+
+SHELL := bash
+.DEFAULT_GOAL := lint
+.SUFFIXES:
+
+RTL_DIR ?= rtl
+BUILD_DIR ?= build
+FLOW_DIR := $(BUILD_DIR)/flow
+JOBS ?= 3
+TEST_JOBS ?= 1
+PYTHON ?= python3
+
+VERILATOR ?= verilator
+SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
+
+# design
+TOP := cyb_sdfec
+CLOCK_GATE := cyb_clock_gate
+SIM_LIST := $(RTL_DIR)/cyb_sdfec.f
+SYN_LIST := $(RTL_DIR)/cyb_sdfec_asap7.f
+WAIVERS := $(RTL_DIR)/lint_waivers.vlt
+PKG_FILES := $(addprefix $(RTL_DIR)/,$(filter %_pkg.sv,$(shell cat $(SIM_LIST) 2>/dev/null)))
+
+# Shipped builds of the top, named by TP_LANES: reduced and full size
+TOP_BUILDS := tp4 tp93
+
+# checks
+export CHECK_DIR := $(abspath $(FLOW_DIR))/checks
+RUN_CHECK := dv/scripts/run_check.sh
+LINT_TIMEOUT ?= 900
+TEST_TIMEOUT ?= 1800
+ELAB_TIMEOUT ?= 1800
+SYNTH_TIMEOUT ?= 7200
+
+include syn/asap7.mk
+include tools/tools.mk
+
+TESTS :=
+CORRECTION_RUNS :=
+MODEL_RUNS :=
+COVERAGE_RUNS :=
+FORMAL_RUNS :=
+PNR_RUNS :=
+-include $(sort $(wildcard dv/model/model.mk dv/harness/harness.mk dv/unit/*/unit.mk))
+
+# Runs the checks $(2) of group $(1), $(3) at a time, then sums them
+define run_group
+	@rm -rf $(CHECK_DIR)/$(1)
+	$(if $(strip $(2)),-@CHECK_KEEP_GOING=1 $(MAKE) --no-print-directory -k -j$(3) -O $(2))
+	@$(RUN_CHECK) --sum $(1)
+endef
+
+.PHONY: lint test elab synth format
+.PHONY: correction model coverage formal pnr mutants tool-versions clean
+
+# ---------------------------------------------------------------------------
+# lint
+
+# Until the top exists, each unit is linted as its own top.
+UNITS := $(basename $(notdir $(filter-out %_pkg.sv,$(wildcard $(RTL_DIR)/cyb_*.sv))))
+LINT_UNITS := $(if $(wildcard $(RTL_DIR)/$(TOP).sv),,$(filter-out $(TOP),$(UNITS)))
+
+SV_SOURCES = $(sort $(shell find $(RTL_DIR) dv -name '*.sv' -o -name '*.svh' 2>/dev/null))
+# Verilator's --lint-only runs its whole scheduling pipeline for every
+# instance, which took over 15 minutes and 7.7 GB at TP_LANES = 4 before we
+# stopped it. Its front end (--json-only) reported the same warnings on this
+# design, in 12 s at TP_LANES = 4 and 17 s at 93. Combinational loops, which
+# only the later stages find, are covered by elab.
+VERILATOR_LINT = $(VERILATOR) --json-only -Wall --Mdir $(FLOW_DIR)/lint/$@ $(WAIVERS)
+# A unique case keeps its default arm so that an unexpected value still gives
+# known outputs, which slang's -Wextra calls redundant.
+SLANG_LINT := $(SLANG) -q -Wextra -Werror -Wno-case-redundant-default
+
+LINT_CHECKS := lint-format
+LINT_CHECKS += $(foreach b,$(TOP_BUILDS),lint-verilator-$(b) lint-slang-$(b))
+LINT_CHECKS += $(foreach u,$(LINT_UNITS),lint-verilator-$(u) lint-slang-$(u))
+
+lint:
+	$(call run_group,lint,$(LINT_CHECKS),$(JOBS))
+
+lint-format:
+	@$(RUN_CHECK) lint $@ -- bash -c 'status=0; \
+	  for file in "$$@"; do $(VERIBLE_FORMAT) --verify "$$file" >/dev/null || status=1; done; \
+	  exit $$status' format-check $(SV_SOURCES)
+
+lint-verilator-tp%:
+	@mkdir -p $(FLOW_DIR)/lint
+	@$(RUN_CHECK) --files $(SIM_LIST) --timeout $(LINT_TIMEOUT) lint $@ -- \
+	  $(VERILATOR_LINT) --top-module $(TOP) -GTP_LANES=$* -F $(SIM_LIST)
+
+lint-slang-tp%:
+	@$(RUN_CHECK) --files $(SIM_LIST) --timeout $(LINT_TIMEOUT) lint $@ -- \
+	  $(SLANG_LINT) --top $(TOP) -G TP_LANES=$* -F $(SIM_LIST)
+
+lint-verilator-cyb_%:
+	@mkdir -p $(FLOW_DIR)/lint
+	@$(RUN_CHECK) --timeout $(LINT_TIMEOUT) lint $@ -- \
+	  $(VERILATOR_LINT) --top-module cyb_$* +incdir+$(RTL_DIR) $(PKG_FILES) \
+	  $(RTL_DIR)/cyb_$*.sv -y $(RTL_DIR)
+
+lint-slang-cyb_%:
+	@$(RUN_CHECK) --timeout $(LINT_TIMEOUT) lint $@ -- \
+	  $(SLANG_LINT) --top cyb_$* -I $(RTL_DIR) $(PKG_FILES) \
+	  $(RTL_DIR)/cyb_$*.sv -y $(RTL_DIR) --libext .sv
+
+format:
+	$(VERIBLE_FORMAT) --inplace $(SV_SOURCES)
+
+# ---------------------------------------------------------------------------
+# test
+
+test:
+	@rm -rf $(CHECK_DIR)/test
+	$(if $(strip $(TESTS)),,@CHECK_KEEP_GOING=1 $(RUN_CHECK) test tests-defined -- \
+	  bash -c 'echo "no make fragment adds to TESTS"; exit 1')
+	$(if $(strip $(TESTS)),-@CHECK_KEEP_GOING=1 $(MAKE) --no-print-directory -k -j$(TEST_JOBS) -O \
+	  $(addprefix run-test-,$(TESTS)))
+	@$(RUN_CHECK) --sum test
+
+run-test-%:
+	@$(RUN_CHECK) --expect --timeout $(TEST_TIMEOUT) test $* -- $(MAKE) --no-print-directory $*
+
+# ---------------------------------------------------------------------------
+# elab: synthesis reads the whole design and refuses latches, combinational
+# loops, undriven and multiply driven nets
+
+ELAB_CHECKS := $(addprefix elab-,$(TOP_BUILDS))
+
+elab:
+	$(call run_group,elab,$(ELAB_CHECKS),$(JOBS))
+
+# Both file lists must be complete, although only the simulation view is
+# read here.
+elab-tp%:
+	@$(RUN_CHECK) --files $(SIM_LIST) --files $(SYN_LIST) --timeout $(ELAB_TIMEOUT) elab $@ -- \
+	  $(call elab_command,$(TOP),$*,$(SIM_LIST))
+
+# ---------------------------------------------------------------------------
+# synth: each unit alone at full size, slow corner, boundary constraints
+
+SYNTH_UNITS := cyb_bch_lane cyb_hiho cyb_lrp cyb_select cyb_window_soft \
+	cyb_ingress cyb_egress cyb_ctrl
+SYNTH_DIR := $(FLOW_DIR)/synth
+SYNTH_FILES = $(PKG_FILES) $(RTL_DIR)/asap7/$(CLOCK_GATE).sv
+synth_constraints = syn/constraints/cyb_block.sdc $(wildcard syn/constraints/$(1).sdc)
+synth_resets = $(or $(SYNTH_RESETS_$(1)),rst_ni)
+
+# The window storage is flip-flops by design, so arrays that synthesis reads
+# as memories are built from registers in the window units. Elsewhere the
+# default limit holds, and a large array stops synthesis.
+SYNTH_MEMORY_BITS_cyb_window_soft := 1048576
+
+synth:
+	@rm -rf $(CHECK_DIR)/synth
+	@rm -f $(SYNTH_DIR)/*/summary.tsv
+	-@CHECK_KEEP_GOING=1 $(MAKE) --no-print-directory -k $(addprefix synth-,$(SYNTH_UNITS))
+	@printf 'unit\tcells\tflip-flops\tarea_um2\tslack_estimate_ps\tslack_ideal_clock_ps\n' \
+	  >$(SYNTH_DIR)/summary.tsv
+	@cat $(SYNTH_DIR)/*/summary.tsv >>$(SYNTH_DIR)/summary.tsv 2>/dev/null || true
+	@cat $(SYNTH_DIR)/summary.tsv
+	@$(RUN_CHECK) --sum synth
+
+synth-%:
+	@mkdir -p $(SYNTH_DIR)/$*
+	@$(RUN_CHECK) --timeout $(SYNTH_TIMEOUT) synth $@ -- \
+	  $(call synth_command,$*,$(SYNTH_DIR)/$*)
+
+# ---------------------------------------------------------------------------
+# Outside CI. Each runs what the fragments list and fails while the list is
+# empty.
+
+define outside_ci
+$(1):
+	$$(if $$(strip $$($(2))),$$(MAKE) --no-print-directory $$($(2)),@echo "FAIL $(1): not yet built"; exit 1)
+endef
+
+$(eval $(call outside_ci,correction,CORRECTION_RUNS))
+$(eval $(call outside_ci,model,MODEL_RUNS))
+$(eval $(call outside_ci,coverage,COVERAGE_RUNS))
+$(eval $(call outside_ci,formal,FORMAL_RUNS))
+$(eval $(call outside_ci,pnr,PNR_RUNS))
+
+# mutants: each drawn fault that names its test, applied to a copy of the RTL.
+# Two run at a time with one compile job each, to stay within the shared
+# machine's budget. A mutant passes only when its test reports FAIL.
+MUTANTS := dv/mutants/mutants.py
+MUTANT_IDS = $(shell $(PYTHON) $(MUTANTS) list)
+MUTANT_RUNS ?= 2
+MUTANT_JOBS ?= 1
+
+mutants:
+	$(call run_group,mutants,$(addprefix mutant-,$(MUTANT_IDS)),$(MUTANT_RUNS))
+
+mutant-%:
+	@$(RUN_CHECK) mutants $@ -- env MUTANT_JOBS=$(MUTANT_JOBS) $(PYTHON) $(MUTANTS) run $*
+
+# ---------------------------------------------------------------------------
+
+tool-versions:
+	@$(VERILATOR) --version; $(SLANG) --version; $(VERIBLE_FORMAT) --version
+	@$(tool_versions)
+
+clean:
+	rm -rf $(BUILD_DIR)
