@@ -3,67 +3,67 @@
 package cyb_pkg;
 
   // block geometry
-  localparam int unsigned BLK_ROWS      = 216;
-  localparam int unsigned BLK_COLS      = 216;
-  localparam int unsigned PAYLOAD_COLS  = 180;
-  localparam int unsigned PARITY_COLS   = 36;
-  localparam int unsigned GROUP_ROWS    = 12;
-  localparam int unsigned NUM_GROUPS    = 18;
-  localparam int unsigned SLOT_TICKS    = NUM_GROUPS;
-  localparam int unsigned TILE          = 12;
+  localparam int unsigned BLK_ROWS = 216;
+  localparam int unsigned BLK_COLS = 216;
+  localparam int unsigned PAYLOAD_COLS = 180;
+  localparam int unsigned PARITY_COLS = 36;
+  localparam int unsigned GROUP_ROWS = 12;
+  localparam int unsigned NUM_GROUPS = 18;
+  localparam int unsigned SLOT_TICKS = NUM_GROUPS;
+  localparam int unsigned TILE = 12;
 
   // component code: BCH(511,475), t = 4, shortened to 432
-  localparam int unsigned GF_M          = 9;
-  localparam int unsigned GF_ORDER      = 511;
+  localparam int unsigned GF_M = 9;
+  localparam int unsigned GF_ORDER = 511;
   localparam logic [GF_M-1:0] GF_POLY_LOW = 9'h011;  // x^9 + x^4 + 1
-  localparam int unsigned CW_LEN        = 432;
-  localparam int unsigned CW_HALF       = 216;
-  localparam int unsigned CW_SHORTENED  = 79;
-  localparam int unsigned BCH_T         = 4;
-  localparam int unsigned NUM_SYND      = 4;       // S1, S3, S5, S7
-  localparam int unsigned CW_PER_TICK   = 12;
+  localparam int unsigned CW_LEN = 432;
+  localparam int unsigned CW_HALF = 216;
+  localparam int unsigned CW_SHORTENED = 79;
+  localparam int unsigned BCH_T = 4;
+  localparam int unsigned NUM_SYND = 4;  // S1, S3, S5, S7
+  localparam int unsigned CW_PER_TICK = 12;
 
   // soft decoding
-  localparam int unsigned LRP_NUM       = 8;
-  localparam int unsigned TP_MAX        = 93;
-  localparam int unsigned LLR_W         = 6;
-  localparam int unsigned EXT_W         = 6;
-  localparam int unsigned MAG_W         = 5;
-  localparam int signed   LLR_LIMIT     = 31;
-  localparam int unsigned ALPHA_W       = 5;       // unsigned, value / 16
-  localparam int unsigned ALPHA_FRAC    = 4;
-  localparam int unsigned BETA_W        = 5;       // unsigned, LLR units
-  localparam int unsigned TP_W          = 7;
-  localparam int unsigned METRIC_W      = 9;
-  localparam int unsigned POS_W         = 9;
-  localparam int unsigned NUM_SOFT      = 3;
-  localparam int unsigned NUM_HARD      = 2;
-  localparam int unsigned NUM_STAGES    = NUM_SOFT + NUM_HARD;
+  localparam int unsigned LRP_NUM = 8;
+  localparam int unsigned TP_MAX = 93;
+  localparam int unsigned LLR_W = 6;
+  localparam int unsigned EXT_W = 6;
+  localparam int unsigned MAG_W = 5;
+  localparam int signed LLR_LIMIT = 31;
+  localparam int unsigned ALPHA_W = 5;  // unsigned, value / 16
+  localparam int unsigned ALPHA_FRAC = 4;
+  localparam int unsigned BETA_W = 5;  // unsigned, LLR units
+  localparam int unsigned TP_W = 7;
+  localparam int unsigned METRIC_W = 9;
+  localparam int unsigned POS_W = 9;
+  localparam int unsigned NUM_SOFT = 3;
+  localparam int unsigned NUM_HARD = 2;
+  localparam int unsigned NUM_STAGES = NUM_SOFT + NUM_HARD;
 
   // pass schedule, in ticks
   //
   // Per-step depth of a soft stage. The lane depth is shared with the hard
   // stage, so a change to the lane moves L_SOFT and L_HARD together.
-  localparam int unsigned D_READ        = 1;   // slice read register
-  localparam int unsigned D_SOFT_IN     = 1;   // r = sat(L + alpha * W)
-  localparam int unsigned D_LRP         = 5;   // syndrome and 8-of-432 tournament
-  localparam int unsigned D_LRP_SYND    = 1;   // LRP column syndromes, lane input
-  localparam int unsigned D_LANE        = 8;   // pattern syndrome, locator, roots, check
-  localparam int unsigned D_METRIC      = 2;   // reliability look-up and metric sum
-  localparam int unsigned D_BEST        = 3;   // best and competitor
-  localparam int unsigned D_EXT         = 1;   // extrinsic and write register
+  localparam int unsigned D_READ = 1;  // slice read register
+  localparam int unsigned D_SOFT_IN = 1;  // r = sat(L + alpha * W)
+  localparam int unsigned D_LRP = 5;  // syndrome and 8-of-432 tournament
+  localparam int unsigned D_LRP_SYND = 1;  // LRP column syndromes, lane input
+  localparam int unsigned D_LANE = 8;  // pattern syndrome, locator, roots, check
+  localparam int unsigned D_METRIC = 2;  // reliability look-up and metric sum
+  localparam int unsigned D_BEST = 3;  // best and competitor
+  localparam int unsigned D_EXT = 1;  // extrinsic and write register
   localparam int unsigned L_SOFT        = D_READ + D_SOFT_IN + D_LRP + D_LRP_SYND + D_LANE
                                           + D_METRIC + D_BEST + D_EXT;
   // Per-step depth of a hard stage
-  localparam int unsigned D_HARD_SYND   = 1;   // decision syndrome
-  localparam int unsigned D_FLIP        = 1;   // guard and flip mask
-  localparam int unsigned L_HARD        = D_READ + D_HARD_SYND + D_LANE + D_FLIP;
+  localparam int unsigned D_HARD_SYND = 1;  // decision syndrome
+  localparam int unsigned D_FLIP = 1;  // guard and flip mask
+  localparam int unsigned L_HARD = D_READ + D_HARD_SYND + D_LANE + D_FLIP;
 
   // Extra spacing between stage s and s+1 (e_s). O_1 = 0, O_(s+1) = O_s + 36 + e_s.
   // The latency allows about 25 ticks in all. They go between the soft stages,
   // where each tick of spacing lets more of the previous pass's writes land
   // before the next pass reads.
-  localparam int unsigned E_GAP [NUM_STAGES-1] = '{7, 7, 7, 2};
+  localparam int unsigned E_GAP[NUM_STAGES-1] = '{7, 7, 7, 2};
 
   function automatic int unsigned stage_offset(input int unsigned stage);
     int unsigned offset;
@@ -74,42 +74,46 @@ package cyb_pkg;
     return offset;
   endfunction
 
-  localparam int unsigned O_STAGE [NUM_STAGES] = '{
-    stage_offset(1), stage_offset(2), stage_offset(3), stage_offset(4), stage_offset(5)
+  localparam int unsigned O_STAGE[NUM_STAGES] = '{
+      stage_offset(1),
+      stage_offset(2),
+      stage_offset(3),
+      stage_offset(4),
+      stage_offset(5)
   };
 
   // egress reads row group g of B(n) in tick 18n + g + LAT_TICKS
-  localparam int unsigned LAT_TICKS     = O_STAGE[NUM_STAGES-1] + 2 * SLOT_TICKS + L_HARD;
-  localparam int unsigned R_IN          = 2;   // pin register and advance decision
-  localparam int unsigned R_OUT         = 2;   // egress read and output register
-  localparam int unsigned LATENCY_FULL  = LAT_TICKS + R_IN + R_OUT;
-  localparam int unsigned FLUSH_BLOCKS  = (LAT_TICKS + SLOT_TICKS - 1) / SLOT_TICKS;
+  localparam int unsigned LAT_TICKS = O_STAGE[NUM_STAGES-1] + 2 * SLOT_TICKS + L_HARD;
+  localparam int unsigned R_IN = 2;  // pin register and advance decision
+  localparam int unsigned R_OUT = 2;  // egress read and output register
+  localparam int unsigned LATENCY_FULL = LAT_TICKS + R_IN + R_OUT;
+  localparam int unsigned FLUSH_BLOCKS = (LAT_TICKS + SLOT_TICKS - 1) / SLOT_TICKS;
 
   // descriptor ring and block tags
-  localparam int unsigned RING_DEPTH    = 16;
-  localparam int unsigned TAG_W         = $clog2(RING_DEPTH);
+  localparam int unsigned RING_DEPTH = 16;
+  localparam int unsigned TAG_W = $clog2(RING_DEPTH);
 
   // control and status widths
-  localparam int unsigned EPOCH_W       = 16;
-  localparam int unsigned UNC_W         = 8;
-  localparam int unsigned CORR_W        = 16;
-  localparam int unsigned COUNT_W       = 48;
-  localparam int unsigned APB_AW        = 12;
-  localparam int unsigned APB_DW        = 32;
+  localparam int unsigned EPOCH_W = 16;
+  localparam int unsigned UNC_W = 8;
+  localparam int unsigned CORR_W = 16;
+  localparam int unsigned COUNT_W = 48;
+  localparam int unsigned APB_AW = 12;
+  localparam int unsigned APB_DW = 32;
 
   // field types
-  typedef logic [GF_M-1:0]         gf_t;
+  typedef logic [GF_M-1:0] gf_t;
   typedef logic signed [LLR_W-1:0] llr_t;
   typedef logic signed [EXT_W-1:0] ext_t;
-  typedef logic [MAG_W-1:0]        mag_t;
-  typedef logic [TP_W-1:0]         tp_t;
-  typedef logic [ALPHA_W-1:0]      alpha_t;
-  typedef logic [BETA_W-1:0]       beta_t;
-  typedef logic [METRIC_W-1:0]     metric_t;
-  typedef logic [POS_W-1:0]        pos_t;
-  typedef logic [TAG_W-1:0]        tag_t;
-  typedef logic [EPOCH_W-1:0]      epoch_t;
-  typedef logic [UNC_W-1:0]        unc_t;
+  typedef logic [MAG_W-1:0] mag_t;
+  typedef logic [TP_W-1:0] tp_t;
+  typedef logic [ALPHA_W-1:0] alpha_t;
+  typedef logic [BETA_W-1:0] beta_t;
+  typedef logic [METRIC_W-1:0] metric_t;
+  typedef logic [POS_W-1:0] pos_t;
+  typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [EPOCH_W-1:0] epoch_t;
+  typedef logic [UNC_W-1:0] unc_t;
 
   // syndrome set (S1, S3, S5, S7)
   typedef struct packed {
@@ -121,9 +125,9 @@ package cyb_pkg;
 
   // lane result: up to four error locators X = alpha^(431 - p)
   typedef struct packed {
-    logic                 ok;
-    logic [2:0]           count;
-    gf_t [BCH_T-1:0]      loc;
+    logic            ok;
+    logic [2:0]      count;
+    gf_t [BCH_T-1:0] loc;
   } bch_result_t;
 
   // decoding profile
@@ -159,13 +163,13 @@ package cyb_pkg;
 
   // per-block status word on status_o
   typedef struct packed {
-    epoch_t                  epoch;
-    logic                    chain_start;
-    logic                    chain_next;
-    logic                    chain_end;
-    unc_t [NUM_STAGES-1:0]   uncorr;
-    logic [CORR_W-1:0]       corr_ones;
-    logic [CORR_W-1:0]       corr_zeros;
+    epoch_t                epoch;
+    logic                  chain_start;
+    logic                  chain_next;
+    logic                  chain_end;
+    unc_t [NUM_STAGES-1:0] uncorr;
+    logic [CORR_W-1:0]     corr_ones;
+    logic [CORR_W-1:0]     corr_zeros;
   } status_t;
 
   // ingress events towards cyb_ctrl
@@ -239,7 +243,7 @@ package cyb_pkg;
   // interrupt causes
   localparam int unsigned IRQ_UNCORR = 0;
   localparam int unsigned IRQ_RESYNC = 1;
-  localparam int unsigned IRQ_NUM    = 2;
+  localparam int unsigned IRQ_NUM = 2;
 
   // reset values of the profile
   function automatic tp_t tp_default(input int unsigned stage, input int unsigned lanes);
@@ -248,8 +252,8 @@ package cyb_pkg;
     return tp_t'((want > lanes) ? lanes : want);
   endfunction
 
-  localparam alpha_t ALPHA_DEFAULT [NUM_SOFT] = '{alpha_t'(8), alpha_t'(10), alpha_t'(12)};
-  localparam beta_t  BETA_DEFAULT  [NUM_SOFT] = '{beta_t'(8), beta_t'(10), beta_t'(12)};
+  localparam alpha_t ALPHA_DEFAULT[NUM_SOFT] = '{alpha_t'(8), alpha_t'(10), alpha_t'(12)};
+  localparam beta_t BETA_DEFAULT[NUM_SOFT] = '{beta_t'(8), beta_t'(10), beta_t'(12)};
 
   function automatic profile_t profile_default(input int unsigned lanes);
     profile_t p;
@@ -269,7 +273,7 @@ package cyb_pkg;
     logic [2*GF_M-2:0] prod;
     prod = '0;
     for (int i = 0; i < GF_M; i++) begin
-      if (b[i]) prod ^= ({{(GF_M-1){1'b0}}, a} << i);
+      if (b[i]) prod ^= ({{(GF_M - 1) {1'b0}}, a} << i);
     end
     for (int i = 2 * GF_M - 2; i >= GF_M; i--) begin
       if (prod[i]) begin
@@ -358,7 +362,7 @@ package cyb_pkg;
 
   function automatic synd_t pos_synd(input int unsigned p);
     synd_t s;
-    gf_t x;
+    gf_t   x;
     x    = pos_locator(p);
     s.s1 = x;
     s.s3 = gf_mul(gf_sq(x), x);
@@ -419,7 +423,8 @@ package cyb_pkg;
   // decision copied into the hard plane: 1 when L + W_R + W_C < 0
   typedef logic signed [LLR_W+1:0] plane_sum_t;
 
-  function automatic logic plane_decision(input llr_t llr, input ext_t ext_row, input ext_t ext_col);
+  function automatic logic plane_decision(input llr_t llr, input ext_t ext_row,
+                                          input ext_t ext_col);
     plane_sum_t sum;
     sum = plane_sum_t'(llr) + plane_sum_t'(ext_row) + plane_sum_t'(ext_col);
     return sum[LLR_W+1];
