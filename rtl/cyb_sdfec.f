@@ -10,6 +10,7 @@ cyb_locator_rom.sv
 cyb_bch_lane.sv
 cyb_bch.sv
 cyb_lrp_sort.sv
+cyb_lrp_codeword.sv
 cyb_lrp.sv
 cyb_select_codeword.sv
 cyb_select.sv

@@ -1,0 +1,117 @@
+// Window tile array: one field of NUM_BUFS blocks in 18 banks of 18 tiles
+//
+// Each write port writes at most one tile per bank and tick, through a
+// per-bit mask. Ports apply in port order, so where two ports meet on one
+// tile the later one wins on the bits it masks in. Every tile has its own
+// write enable, and synthesis turns each enable into the tile's clock gate.
+// Reads are combinational, one tile per bank and read port.
+
+`include "cyb_assert.svh"
+
+module cyb_window_store
+  import cyb_window_pkg::*;
+#(
+    parameter int unsigned NUM_BUFS        = SOFT_BUFS,
+    parameter int unsigned WIDTH           = 1,
+    parameter int unsigned NUM_WRITES      = 1,
+    parameter int unsigned NUM_READS       = 1,
+    parameter int unsigned MAX_BUF_WRITES  = NUM_WRITES,
+    parameter int unsigned MAX_TILE_WRITES = NUM_WRITES,
+    parameter int unsigned BUF_W           = (NUM_BUFS > 1) ? $clog2(NUM_BUFS) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic  [NUM_WRITES-1:0][NUM_BANKS-1:0]            wr_en_i,
+    input logic  [NUM_WRITES-1:0][    BUF_W-1:0]            wr_buf_i,
+    input addr_t [NUM_WRITES-1:0][NUM_BANKS-1:0]            wr_addr_i,
+    input logic  [NUM_WRITES-1:0][NUM_BANKS-1:0][WIDTH-1:0] wr_mask_i,
+    input logic  [NUM_WRITES-1:0][NUM_BANKS-1:0][WIDTH-1:0] wr_data_i,
+
+    input  logic  [NUM_READS-1:0][    BUF_W-1:0]            rd_buf_i,
+    input  addr_t [NUM_READS-1:0][NUM_BANKS-1:0]            rd_addr_i,
+    output logic  [NUM_READS-1:0][NUM_BANKS-1:0][WIDTH-1:0] rd_data_o
+);
+
+  typedef logic [WIDTH-1:0] tile_t;
+
+  localparam int unsigned NumTiles = NUM_BUFS * NUM_BANKS * NUM_ADDRS;
+
+  tile_t mem_q[NumTiles];
+
+  function automatic int unsigned tile_index(input logic [BUF_W-1:0] buffer,
+                                             input int unsigned bank, input addr_t addr);
+    return (int'(buffer) * NUM_BANKS + bank) * NUM_ADDRS + int'(addr);
+  endfunction
+
+  // A port that meets earlier ports on its tile writes their merge as well,
+  // because its write is the one that lands. The loops stay rolled in the
+  // simulator, where every pass copies a whole tile.
+  always_ff @(posedge clk_i) begin
+    /*verilator unroll_disable*/
+    for (int unsigned slot = 0; slot < NUM_WRITES * NUM_BANKS; slot++) begin
+      int unsigned port;
+      int unsigned bank;
+      port = slot / NUM_BANKS;
+      bank = slot % NUM_BANKS;
+      if (wr_en_i[port][bank]) begin
+        tile_t next;
+        next = mem_q[tile_index(wr_buf_i[port], bank, wr_addr_i[port][bank])];
+        /*verilator unroll_disable*/
+        for (int unsigned other = 0; other <= port; other++) begin
+          if (wr_en_i[other][bank] && (wr_buf_i[other] == wr_buf_i[port])
+              && (wr_addr_i[other][bank] == wr_addr_i[port][bank])) begin
+            next = (next & ~wr_mask_i[other][bank])
+                | (wr_data_i[other][bank] & wr_mask_i[other][bank]);
+          end
+        end
+        mem_q[tile_index(wr_buf_i[port], bank, wr_addr_i[port][bank])] <= next;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_READS; port++) begin
+      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+        rd_data_o[port][bank] = mem_q[tile_index(rd_buf_i[port], bank, rd_addr_i[port][bank])];
+      end
+    end
+  end
+
+  // port budget per bank
+`ifndef SYNTHESIS
+  logic [NUM_BANKS-1:0] over_buf_budget;
+  logic [NUM_BANKS-1:0] over_tile_budget;
+  logic [NUM_BANKS-1:0] bad_buf;
+
+  always_comb begin
+    over_buf_budget  = '0;
+    over_tile_budget = '0;
+    bad_buf          = '0;
+    /*verilator unroll_disable*/
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int unsigned port = 0; port < NUM_WRITES; port++) begin
+        int unsigned same_buf;
+        int unsigned same_addr;
+        same_buf  = 0;
+        same_addr = 0;
+        for (int unsigned other = 0; other < NUM_WRITES; other++) begin
+          if (wr_en_i[port][bank] && wr_en_i[other][bank]
+              && (wr_buf_i[port] == wr_buf_i[other])) begin
+            same_buf++;
+            if (wr_addr_i[port][bank] == wr_addr_i[other][bank]) same_addr++;
+          end
+        end
+        if (same_buf > MAX_BUF_WRITES) over_buf_budget[bank] = 1'b1;
+        if (same_addr > MAX_TILE_WRITES) over_tile_budget[bank] = 1'b1;
+        if (wr_en_i[port][bank] && (int'(wr_buf_i[port]) >= int'(NUM_BUFS))) bad_buf[bank] = 1'b1;
+      end
+    end
+  end
+`endif
+
+  `CYB_ASSERT(WritesPerBankAndBuffer, over_buf_budget == '0, clk_i, rst_ni)
+  `CYB_ASSERT(WritesPerTile, over_tile_budget == '0, clk_i, rst_ni)
+  `CYB_ASSERT(WriteBufferInRange, bad_buf == '0, clk_i, rst_ni)
+
+endmodule
