@@ -4,6 +4,7 @@
   mutants.py draw UNIT... [--control N --data N] [--test NAME]   add a unit's share
   mutants.py list                                               ids that CI runs
   mutants.py run ID [--update]                                  apply one row to a copy, run its test
+  mutants.py waive ID REASON                                    waive a survivor, at most two
 
 A row is killed when its test reports FAIL, which includes the testbench's
 cycle watchdog and a failed assertion. A build error, a crash without that
@@ -35,8 +36,9 @@ HEADER = [
 ]
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "status", "note"]
 
-# Rows that CI does not run, each with its reason in the note
+# Rows that CI does not run, each with its reason or proof in the note
 NOT_RUN = ("waived", "equivalent")
+MAX_WAIVED = 2
 
 # Share of each unit in the 30 rows, as (control, data) lines
 SHARES = {
@@ -304,21 +306,34 @@ def shuf(items, *words):
     return result.stdout.split()
 
 
+def removed():
+    """(id, file, line) of each row that left the table."""
+    if not TABLE.exists():
+        return []
+    return re.findall(r"^# removed row (\d+): (\S+):(\d+) ", TABLE.read_text(), re.M)
+
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    next_id = max((int(row["id"]) for row in rows), default=0) + 1
+    taken |= {(file_name, line) for _, file_name, line in removed()}
+    next_id = max([int(row["id"]) for row in rows] + [int(row[0]) for row in removed()], default=0) + 1
     for unit in args.units:
         if unit not in UNIT_FILES:
             sys.exit(f"{unit}: unknown unit")
-        if any(row["unit"] == unit for row in rows):
-            print(f"{unit}: already drawn, nothing added")
-            continue
         control, data = SHARES.get(unit, (0, 0))
         control = args.control if args.control is not None else control
         data = args.data if args.data is not None else data
         if control + data == 0:
             sys.exit(f"{unit}: no share for this unit")
+
+        # A share that lost rows is topped up from the same order.
+        control -= sum(row["unit"] == unit and row["kind"] == "control" for row in rows)
+        data -= sum(row["unit"] == unit and row["kind"] == "data" for row in rows)
+        if control <= 0 and data <= 0:
+            print(f"{unit}: already drawn, nothing added")
+            continue
+        control, data = max(control, 0), max(data, 0)
         found = candidates(unit)
         for kind, count in (("control", control), ("data", data)):
             drawn = [item for item in shuf(found[kind], unit, kind) if tuple(item.split(":")) not in taken]
@@ -447,9 +462,32 @@ def run(args):
         with (WORK / "table.lock").open("w") as lock:
             fcntl.flock(lock, fcntl.LOCK_EX)
             rows = read_table()
-            next(item for item in rows if item["id"] == row["id"])["status"] = verdict
+            if verdict in ("no-build", "line-gone"):
+                reason = "its line is gone"
+                if verdict == "no-build":
+                    errors = re.findall(r"error: (.*)", (work / "elaborate.log").read_text())
+                    reason = "it does not build (" + (errors[0] if errors else "elaboration failed") + ")"
+                rows = [item for item in rows if item["id"] != row["id"]]
+                with TABLE.open("a") as handle:
+                    handle.write(f"# removed row {row['id']}: {row['file']}:{row['line']} {row['operator']}, {reason}\n")
+            else:
+                next(item for item in rows if item["id"] == row["id"])["status"] = verdict
             write_table(rows)
     sys.exit(0 if verdict == "killed" else 1)
+
+
+def waive(args):
+    rows = read_table()
+    row = next((row for row in rows if row["id"] == args.id), None)
+    if row is None or row["status"] != "survived":
+        sys.exit(f"mutant {args.id} is not a survivor")
+    if sum(item["status"] == "waived" for item in rows) >= MAX_WAIVED:
+        sys.exit(f"already {MAX_WAIVED} rows waived")
+    if "\t" in args.reason:
+        sys.exit("a reason cannot hold a tab")
+    row["status"] = "waived"
+    row["note"] = args.reason
+    write_table(rows)
 
 
 def main():
@@ -468,6 +506,10 @@ def main():
     run_parser.add_argument("--update", action="store_true")
     run_parser.add_argument("--timeout", type=int, default=1800)
     run_parser.set_defaults(handler=run)
+    waive_parser = commands.add_parser("waive")
+    waive_parser.add_argument("id")
+    waive_parser.add_argument("reason")
+    waive_parser.set_defaults(handler=waive)
     args = parser.parse_args()
     args.handler(args)
 
