@@ -1,0 +1,335 @@
+// Candidate selection and extrinsic of one codeword
+//
+// Each lane's candidate flips the LRPs of its pattern and the positions its
+// decoder corrects. We split that flip set into its LRP part, an 8-bit mask,
+// and the corrections that land off the LRPs, and sum the reliabilities of
+// both. A tree keeps the best candidate and the best one with another flip
+// set, and the last tick writes the Pyndiah extrinsic of all 432 positions.
+
+module cyb_select_codeword
+  import cyb_pkg::*;
+#(
+    parameter int unsigned LANES = TP_MAX
+) (
+    input  logic                      clk_i,
+    input  tp_t                       tp_i,
+    input  beta_t                     beta_i,
+    input  logic                      chain_start_i,
+    input  bch_result_t [  LANES-1:0] result_i,
+    input  mag_t        [ CW_LEN-1:0] mag_i,
+    input  logic        [ CW_LEN-1:0] hd_i,
+    input  pos_t        [LRP_NUM-1:0] lrp_pos_i,
+    output ext_t        [ CW_LEN-1:0] ext_o,
+    output logic                      found_o
+);
+
+  localparam int unsigned NUM_ELEMENTS = 2 ** GF_M;
+  localparam int unsigned EXT_DELAY = D_METRIC + D_BEST;
+
+  // flip set: LRP part, and the corrections off the LRPs
+  typedef struct packed {
+    logic [LRP_NUM-1:0] lrp_flips;
+    logic [BCH_T-1:0]   keep;
+    gf_t [BCH_T-1:0]    loc;
+  } flips_t;
+
+  typedef struct packed {
+    logic    valid;
+    metric_t metric;
+    flips_t  flips;
+  } candidate_t;
+
+  // best candidate, and best with another flip set
+  typedef struct packed {
+    candidate_t best;
+    candidate_t second;
+  } leader_t;
+
+  // position of each field element, valid bit on top
+  typedef logic [NUM_ELEMENTS-1:0][POS_W:0] position_table_t;
+
+  function automatic position_table_t position_table();
+    position_table_t table_value;
+    table_value = '0;
+    for (int unsigned position = 0; position < CW_LEN; position++) begin
+      table_value[pos_locator(position)] = {1'b1, pos_t'(position)};
+    end
+    return table_value;
+  endfunction
+
+  localparam position_table_t POSITION_OF = position_table();
+
+  // Side band to the extrinsic tick
+
+  beta_t               beta_q       [EXT_DELAY];
+  logic                chain_start_q[EXT_DELAY];
+  logic  [ CW_LEN-1:0] hd_q         [EXT_DELAY];
+  pos_t  [LRP_NUM-1:0] lrp_pos_q    [EXT_DELAY];
+
+  always_ff @(posedge clk_i) begin
+    beta_q[0]        <= beta_i;
+    chain_start_q[0] <= chain_start_i;
+    hd_q[0]          <= hd_i;
+    lrp_pos_q[0]     <= lrp_pos_i;
+    for (int unsigned t = 1; t < EXT_DELAY; t++) begin
+      beta_q[t]        <= beta_q[t-1];
+      chain_start_q[t] <= chain_start_q[t-1];
+      hd_q[t]          <= hd_q[t-1];
+      lrp_pos_q[t]     <= lrp_pos_q[t-1];
+    end
+  end
+
+  // Tick 1: reliability look-ups and LRP hits
+
+  mag_t [NUM_ELEMENTS-1:0] mag_by_loc;
+  gf_t  [     LRP_NUM-1:0] lrp_loc;
+  mag_t [     LRP_NUM-1:0] lrp_mag_d;
+  mag_t [     LRP_NUM-1:0] lrp_mag_q;
+
+  // The table is a permutation of the reliabilities, so it is only wiring.
+  for (genvar e = 0; e < NUM_ELEMENTS; e++) begin : g_element
+    if (POSITION_OF[e][POS_W]) begin : g_valid
+      assign mag_by_loc[e] = mag_i[POSITION_OF[e][POS_W-1:0]];
+    end else begin : g_none
+      assign mag_by_loc[e] = '0;
+    end
+  end
+
+  for (genvar i = 0; i < LRP_NUM; i++) begin : g_lrp
+    cyb_locator_rom u_rom (
+        .pos_i(lrp_pos_i[i]),
+        .loc_o(lrp_loc[i])
+    );
+    assign lrp_mag_d[i] = (lrp_pos_i[i] < pos_t'(CW_LEN)) ? mag_i[lrp_pos_i[i]] : '0;
+  end
+
+  typedef struct packed {
+    logic             valid;
+    flips_t           flips;
+    mag_t [BCH_T-1:0] corr_mag;
+  } lane_t;
+
+  // The lane leaves unused locators zero, in any of the four places, and
+  // zero is no locator.
+  lane_t [LANES-1:0] lane_d;
+  lane_t [LANES-1:0] lane_q;
+
+  for (genvar k = 0; k < LANES; k++) begin : g_lane
+    lane_t lane;
+
+    always_comb begin
+      logic [LRP_NUM-1:0] lrp_hits;
+      logic               used;
+      logic               hit;
+
+      lrp_hits = '0;
+      lane.valid = result_i[k].ok && (tp_t'(k) < tp_i);
+      lane.flips.loc = result_i[k].loc;
+      for (int unsigned j = 0; j < BCH_T; j++) begin
+        used = result_i[k].loc[j] != '0;
+        hit  = 1'b0;
+        for (int unsigned i = 0; i < LRP_NUM; i++) begin
+          if (used && result_i[k].loc[j] == lrp_loc[i]) begin
+            lrp_hits[i] = 1'b1;
+            hit = 1'b1;
+          end
+        end
+        lane.flips.keep[j] = used && !hit;
+        lane.corr_mag[j]   = lane.flips.keep[j] ? mag_by_loc[result_i[k].loc[j]] : '0;
+      end
+      // A correction on a flipped LRP cancels the flip.
+      lane.flips.lrp_flips = cyb_pattern_pkg::PATTERN[k] ^ lrp_hits;
+    end
+
+    assign lane_d[k] = lane;
+  end
+
+  always_ff @(posedge clk_i) begin
+    lane_q    <= lane_d;
+    lrp_mag_q <= lrp_mag_d;
+  end
+
+  // Tick 2: metrics
+
+  candidate_t [LANES-1:0] leaf_d;
+  candidate_t [LANES-1:0] leaf_q;
+
+  for (genvar k = 0; k < LANES; k++) begin : g_metric
+    metric_t metric;
+
+    always_comb begin
+      metric = '0;
+      for (int unsigned i = 0; i < LRP_NUM; i++) begin
+        if (lane_q[k].flips.lrp_flips[i]) metric += metric_t'(lrp_mag_q[i]);
+      end
+      for (int unsigned j = 0; j < BCH_T; j++) metric += metric_t'(lane_q[k].corr_mag[j]);
+    end
+
+    assign leaf_d[k] = candidate_t'{
+            valid: lane_q[k].valid,
+            metric: metric,
+            flips: lane_q[k].flips
+        };
+  end
+
+  always_ff @(posedge clk_i) begin
+    leaf_q <= leaf_d;
+  end
+
+  // Ticks 3 to 5: best and competitor
+  //
+  // Every valid candidate is a codeword, and two codewords differ in at least
+  // 9 positions. Two flip sets with equal LRP parts differ in at most the 8
+  // corrections off the LRPs, so they are equal exactly when the LRP parts
+  // are. The tree therefore compares flip sets by their 8-bit LRP masks.
+
+  function automatic leader_t combine(input leader_t left, input leader_t right);
+    logic       left_wins;
+    logic       same_set;
+    logic       second_first;
+    candidate_t winner_second;
+    candidate_t loser;
+    leader_t    result;
+
+    left_wins = !right.best.valid || (left.best.valid && left.best.metric <= right.best.metric);
+    same_set = left.best.flips.lrp_flips == right.best.flips.lrp_flips;
+    winner_second = left_wins ? left.second : right.second;
+    if (left_wins) loser = same_set ? right.second : right.best;
+    else loser = same_set ? left.second : left.best;
+
+    // On equal metrics the candidate from the left, lower lanes, comes first.
+    second_first = !loser.valid || (winner_second.valid &&
+        (left_wins ? winner_second.metric <= loser.metric : winner_second.metric < loser.metric));
+
+    result.best = left_wins ? left.best : right.best;
+    result.second = second_first ? winner_second : loser;
+    return result;
+  endfunction
+
+  localparam int unsigned TREE_LEVELS = ($clog2(LANES) < D_BEST) ? D_BEST : $clog2(LANES);
+  localparam int unsigned CUT_FIRST = (TREE_LEVELS + 2) / 3;
+  localparam int unsigned CUT_SECOND = CUT_FIRST + (TREE_LEVELS - CUT_FIRST + 1) / 2;
+
+  function automatic int unsigned leaders_at(input int unsigned level);
+    return (LANES + (1 << level) - 1) >> level;
+  endfunction
+
+  for (genvar level = 0; level <= TREE_LEVELS; level++) begin : g_tree
+    localparam int unsigned COUNT = leaders_at(level);
+
+    leader_t [COUNT-1:0] leaders_d;
+    leader_t [COUNT-1:0] leaders;
+
+    if (level == 0) begin : g_leaves
+      for (genvar k = 0; k < LANES; k++) begin : g_leaf
+        assign leaders_d[k] = leader_t'{best: leaf_q[k], second: '0};
+      end
+    end else begin : g_nodes
+      localparam int unsigned PREVIOUS = leaders_at(level - 1);
+      for (genvar n = 0; n < COUNT; n++) begin : g_node
+        if (2 * n + 1 < PREVIOUS) begin : g_pair
+          assign leaders_d[n] = combine(
+              g_tree[level-1].leaders[2*n], g_tree[level-1].leaders[2*n+1]
+          );
+        end else begin : g_single
+          assign leaders_d[n] = g_tree[level-1].leaders[2*n];
+        end
+      end
+    end
+
+    if (level == CUT_FIRST || level == CUT_SECOND) begin : g_register
+      always_ff @(posedge clk_i) begin
+        leaders <= leaders_d;
+      end
+    end else begin : g_wire
+      assign leaders = leaders_d;
+    end
+  end
+
+  candidate_t best;
+  candidate_t competitor;
+  mag_t       gap_d;
+  mag_t       gap_q;
+  logic       best_valid_q;
+  logic       competitor_valid_q;
+  flips_t     best_q;
+  flips_t     competitor_q;
+
+  assign best       = g_tree[TREE_LEVELS].leaders[0].best;
+  assign competitor = g_tree[TREE_LEVELS].leaders[0].second;
+
+  // metric difference, limited to the extrinsic range
+  always_comb begin
+    metric_t difference;
+    difference = competitor.metric - best.metric;
+    gap_d = (difference > metric_t'(LLR_LIMIT)) ? mag_t'(LLR_LIMIT) : mag_t'(difference);
+  end
+
+  always_ff @(posedge clk_i) begin
+    best_valid_q       <= best.valid;
+    competitor_valid_q <= competitor.valid;
+    best_q             <= best.flips;
+    competitor_q       <= competitor.flips;
+    gap_q              <= gap_d;
+  end
+
+  // Tick 6: extrinsic
+
+  localparam int unsigned LAST = EXT_DELAY - 1;
+
+  ext_t [CW_LEN-1:0] ext_d;
+  ext_t              beta_pos;
+  ext_t              beta_neg;
+  ext_t              gap_pos;
+  ext_t              gap_neg;
+
+  assign beta_pos = ext_t'({1'b0, beta_q[LAST]});
+  assign beta_neg = -beta_pos;
+  assign gap_pos  = ext_t'({1'b0, gap_q});
+  assign gap_neg  = -gap_pos;
+
+  for (genvar p = 0; p < CW_LEN; p++) begin : g_position
+    localparam gf_t LOCATOR = pos_locator(p);
+
+    logic in_best;
+    logic in_competitor;
+    logic decision;
+    logic differs;
+
+    always_comb begin
+      in_best = 1'b0;
+      in_competitor = 1'b0;
+      for (int unsigned i = 0; i < LRP_NUM; i++) begin
+        if (lrp_pos_q[LAST][i] == pos_t'(p)) begin
+          in_best |= best_q.lrp_flips[i];
+          in_competitor |= competitor_q.lrp_flips[i];
+        end
+      end
+      for (int unsigned j = 0; j < BCH_T; j++) begin
+        in_best |= best_q.keep[j] && best_q.loc[j] == LOCATOR;
+        in_competitor |= competitor_q.keep[j] && competitor_q.loc[j] == LOCATOR;
+      end
+
+      decision = hd_q[LAST][p] ^ in_best;
+      differs  = competitor_valid_q && (in_best != in_competitor);
+    end
+
+    if (p < CW_HALF) begin : g_column
+      assign ext_d[p] = (!best_valid_q || chain_start_q[LAST]) ? '0 :
+                        differs ? (decision ? gap_neg : gap_pos) : (decision ? beta_neg : beta_pos);
+    end else begin : g_row
+      assign ext_d[p] = !best_valid_q ? '0 :
+                        differs ? (decision ? gap_neg : gap_pos) : (decision ? beta_neg : beta_pos);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ext_o   <= ext_d;
+    found_o <= best_valid_q;
+  end
+
+  if (D_METRIC != 2 || D_EXT != 1 || D_BEST != 3) begin : g_depth_check
+    $error("cyb_select_codeword: the pipeline is built for 2 + 3 + 1 ticks");
+  end
+
+endmodule
