@@ -506,8 +506,24 @@ module cyb_ctrl
   `CYB_ASSERT(apb_setup_then_access, (rst_ni && psel_i && !penable_i) |=> (psel_i && penable_i),
               clk_i, rst_ni)
   `CYB_ASSERT(apb_access_ends, (rst_ni && psel_i && penable_i) |=> !penable_i, clk_i, rst_ni)
-  `CYB_ASSERT(apb_request_stable, (psel_i && penable_i) |-> ($stable(paddr_i) && $stable(pwrite_i)
-                                  && $stable(pwdata_i) && $stable(pstrb_i)), clk_i, rst_ni)
+`ifndef SYNTHESIS
+  // Copies of the request from the previous cycle, compared in the access
+  // phase. Write data and strobes matter only in a write.
+  logic                request_write_q;
+  logic [  APB_DW-1:0] request_wdata_q;
+  logic [APB_DW/8-1:0] request_strb_q;
+
+  always_ff @(posedge clk_i) begin
+    request_write_q <= pwrite_i;
+    request_wdata_q <= pwdata_i;
+    request_strb_q  <= pstrb_i;
+  end
+
+  `CYB_ASSERT(
+      apb_request_stable,
+      (psel_i && penable_i) |-> (pwrite_i == request_write_q && (!pwrite_i || (pwdata_i == request_wdata_q && pstrb_i == request_strb_q))),
+      clk_i, rst_ni)
+`endif
   `CYB_ASSERT(apb_control_known, !$isunknown({psel_i, penable_i}), clk_i, rst_ni)
   `CYB_ASSERT(apb_request_known, psel_i |-> !$isunknown({paddr_i, pwrite_i}), clk_i, rst_ni)
   `CYB_ASSERT(apb_address_copied, (psel_i && penable_i) |-> (addr_q == paddr_i), clk_i, rst_ni)
