@@ -151,8 +151,11 @@ elab-tp%:
 # ---------------------------------------------------------------------------
 # synth: each unit alone at full size, slow corner, boundary constraints
 
-SYNTH_UNITS := cyb_bch_lane cyb_hiho cyb_lrp cyb_select cyb_window_soft \
-	cyb_ingress cyb_egress cyb_ctrl
+# The soft stage's LRP finder and selector are twelve identical codeword
+# slices each; a whole unit runs synthesis out of memory, so we take one slice.
+SYNTH_UNITS := cyb_bch_lane cyb_hiho cyb_lrp_codeword cyb_select_codeword cyb_window_soft \
+	cyb_desc_ring cyb_ingress cyb_egress cyb_ctrl
+SYNTH_PARAMS_cyb_select_codeword := LANES=93
 SYNTH_DIR := $(FLOW_DIR)/synth
 SYNTH_FILES = $(PKG_FILES) $(RTL_DIR)/asap7/$(CLOCK_GATE).sv
 synth_constraints = syn/constraints/cyb_block.sdc $(wildcard syn/constraints/$(1).sdc)
