@@ -49,6 +49,7 @@ include syn/asap7.mk
 include tools/tools.mk
 
 TESTS :=
+TEST_BUILDS :=
 CORRECTION_RUNS :=
 MODEL_RUNS :=
 COVERAGE_RUNS :=
@@ -122,8 +123,13 @@ format:
 # ---------------------------------------------------------------------------
 # test
 
+# Shared test binaries (TEST_BUILDS) are built first, so tests that use one
+# binary never build it twice when they run in parallel. A failed build shows
+# up as the failure of every test that needs it.
+
 test:
 	@rm -rf $(CHECK_DIR)/test
+	$(if $(strip $(TEST_BUILDS)),-@$(MAKE) --no-print-directory -k -j$(TEST_JOBS) $(TEST_BUILDS))
 	$(if $(strip $(TESTS)),,@CHECK_KEEP_GOING=1 $(RUN_CHECK) test tests-defined -- \
 	  bash -c 'echo "no make fragment adds to TESTS"; exit 1')
 	$(if $(strip $(TESTS)),-@CHECK_KEEP_GOING=1 $(MAKE) --no-print-directory -k -j$(TEST_JOBS) -O \

@@ -122,3 +122,6 @@ harness-self: $(HARNESS_SELF)
 	  CHECK_KEEP_GOING=1 $(RUN_CHECK) --expect harness-self $$name -- $< +test=$$name; \
 	done
 	@$(RUN_CHECK) --sum harness-self
+
+# binaries that make test builds before it runs the tests in parallel
+TEST_BUILDS += $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top

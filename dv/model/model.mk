@@ -98,3 +98,6 @@ ifeq ($(origin RUN_CHECK),undefined)
 .PHONY: correction
 correction: model-correction
 endif
+
+# binaries that make test builds before it runs the tests in parallel
+TEST_BUILDS += $(MODEL_LIB) $(addprefix $(MODEL_BUILD)/,code_check code_test model_test consts_dump)

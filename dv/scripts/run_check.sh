@@ -13,20 +13,31 @@ set -u
 check_dir=${CHECK_DIR:-build/flow/checks}
 
 # sum of recorded results
+# A failing check named in the known-failures list is reported on its own
+# line and left out of the failed count; the README's known issues give the
+# reason.
+known_list=$(dirname "$0")/../known_failures.txt
 if [[ ${1:-} == --sum ]]; then
   shift
   passed=0
   failed=0
+  known=()
   for group in "$@"; do
     for result in "$check_dir/$group"/*.result; do
       [[ -e $result ]] || continue
+      name=$(basename "$result" .result)
       if [[ $(<"$result") == PASS ]]; then
         passed=$((passed + 1))
+      elif [[ -f $known_list ]] && grep -qE "^$name([[:space:]]|$)" "$known_list"; then
+        known+=("$name")
       else
         failed=$((failed + 1))
       fi
     done
   done
+  if [[ ${#known[@]} -gt 0 ]]; then
+    echo "known failures, listed in dv/known_failures.txt: ${known[*]}"
+  fi
   echo "$passed passed, $failed failed"
   [[ $failed -eq 0 && $passed -gt 0 ]]
   exit

@@ -50,3 +50,6 @@ bch_lane: $(BCH_BUILD)/lane/Vtb
 
 bch_array: $(BCH_BUILD)/array/Vtb
 	@$< $(BCH_RUN_ARGS) +lanes+$(BCH_ARRAY_LANES)
+
+# binaries that make test builds before it runs the tests in parallel
+TEST_BUILDS += $(BCH_BUILD)/lane/Vtb $(BCH_BUILD)/array/Vtb

@@ -25,3 +25,6 @@ endef
 $(foreach seed,$(FRONT_SEEDS),$(eval $(call front_test,$(seed))))
 
 TESTS += $(addprefix front_unit_s,$(FRONT_SEEDS))
+
+# binaries that make test builds before it runs the tests in parallel
+TEST_BUILDS += $(FRONT_SIM)

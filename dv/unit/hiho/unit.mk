@@ -59,3 +59,6 @@ $(addprefix hiho_,$(HIHO_CASES)): hiho_%:
 hiho_stage1:
 	@$(call hiho_make_sim,1) || { echo "FAIL $@"; exit 1; }
 	@$(call hiho_run,1,all,$@,$(HIHO_SEED_STAGE1))
+
+# binaries that make test builds before it runs the tests in parallel
+TEST_BUILDS += $(HIHO_BUILD)/stage0/Vtb_hiho $(HIHO_BUILD)/stage1/Vtb_hiho

@@ -56,3 +56,6 @@ $(SOFT_TESTS): soft_%:
 	  status=$$?; cat $@.log; \
 	  if [[ $$status -ne 0 ]] && ! grep -qx "FAIL $@" $@.log; then echo "FAIL $@"; fi; \
 	  exit $$status
+
+# binaries that make test builds before it runs the tests in parallel
+TEST_BUILDS += $(SOFT_BUILD)/lanes16_stage2/Vtb_soft $(SOFT_BUILD)/lanes93_stage0/Vtb_soft
