@@ -14,5 +14,8 @@ synth_command = gatesyn tools/synth.tcl top=$(1) out=$(2) rtl=$(RTL_DIR) \
 	"sdc=$(call synth_constraints,$(1))" "resets=$(call synth_resets,$(1))" \
 	"params=$(SYNTH_PARAMS_$(1))" "memory_bits=$(SYNTH_MEMORY_BITS_$(1))" threads=$(JOBS)
 
+# Four-state simulation of a testbench: $(1) file list, $(2) top, $(3) seed
+sim_command = poppy sim -F $(1) --top $(2) --seed $(3)
+
 # Version lines, for tools/README.rst
 tool_versions = gatesyn --version; laypnr -version; poppy --version; eqcheck --version
