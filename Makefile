@@ -55,7 +55,7 @@ MODEL_RUNS :=
 COVERAGE_RUNS :=
 FORMAL_RUNS :=
 PNR_RUNS :=
--include $(sort $(wildcard dv/model/model.mk dv/harness/harness.mk dv/unit/*/unit.mk))
+-include $(sort $(wildcard dv/model/model.mk dv/harness/harness.mk dv/unit/*/unit.mk dv/formal/formal.mk))
 
 # Runs the checks $(2) of group $(1), $(3) at a time, then sums them
 define run_group

@@ -1,0 +1,402 @@
+// Write budget of a soft window slice, driven by the real sequencers
+
+module cyb_formal_slice
+  import cyb_pkg::*;
+  import cyb_window_pkg::*;
+#(
+    parameter int unsigned STAGE = 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic arrive_en_i,
+    input logic prev_row_en_i,
+    input logic prev_col_en_i,
+    input logic row_en_i
+);
+
+  localparam int unsigned NumReaders = 5;
+  localparam int unsigned Turn = RING_DEPTH * SLOT_TICKS;
+  localparam int unsigned TicksW = $clog2(Turn + 1);
+  localparam int unsigned PrevStage = (STAGE > 0) ? STAGE - 1 : 0;
+
+  typedef ext_t [GROUP_ROWS-1:0][CW_LEN-1:0] ext_port_t;
+  typedef llr_t [GROUP_ROWS-1:0][CW_LEN-1:0] llr_port_t;
+
+`ifdef FORMAL
+  // The proof starts in reset. Only the solver sees this initial value.
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) assume (!rst_ni);
+  end
+`endif
+
+  // ticks since reset, up to one turn of the ring
+  logic [TicksW-1:0] ticks_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ticks_q <= '0;
+    end else if (ticks_q != TicksW'(Turn)) begin
+      ticks_q <= ticks_q + 1'b1;
+    end
+  end
+
+  // One solver step is one tick. STAGE is the stage that reads the slice,
+  // counted from 0, so slice 1 is STAGE 0. Each source gets its control word
+  // from a cyb_sched whose offset is the tick it acts.
+  // sequencers: stage 1 as the reference, then one per source
+  localparam int unsigned Offset[NumReaders] = '{
+      0,
+      O_STAGE[PrevStage] + 1,
+      O_STAGE[PrevStage] + L_SOFT,
+      O_STAGE[STAGE] + L_SOFT,
+      O_STAGE[STAGE]
+  };
+  localparam int unsigned Base = 0;
+  localparam int unsigned ForwardSource = 1;
+  localparam int unsigned PrevSource = 2;
+  localparam int unsigned OwnSource = 3;
+  localparam int unsigned ReadSource = 4;
+
+  logic   [NumReaders-1:0] valid;
+  group_t [NumReaders-1:0] group;
+  tag_t   [NumReaders-1:0] tag;
+
+  for (genvar reader = 0; reader < NumReaders; reader++) begin : g_reader
+    cyb_sched #(
+        .OFFSET(Offset[reader])
+    ) u_sched (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_o(valid[reader]),
+        .group_o(group[reader]),
+        .tag_o  (tag[reader])
+    );
+  end
+
+  // The first pair after a reset is a chain start, whose older block never
+  // arrived, so its column part writes nothing.
+  logic older_block;
+
+  assign older_block = int'(ticks_q) >= Offset[PrevSource] + SLOT_TICKS;
+
+  // Forward of the previous slice's column read, data tied to zero. The
+  // first forward after a reset carries the chain start's older block, which
+  // was never resident.
+  fwd_t fwd;
+  logic older_forward;
+
+  assign older_forward = int'(ticks_q) >= Offset[ForwardSource] + SLOT_TICKS;
+
+  always_comb begin
+    fwd          = '0;
+    fwd.valid    = valid[ForwardSource];
+    fwd.tag      = tag_prev(tag[ForwardSource]);
+    fwd.group    = group[ForwardSource];
+    fwd.resident = {NUM_BANKS{older_forward}};
+  end
+
+  ctl_t read_ctl;
+  ctl_t prev_ctl;
+  ctl_t own_ctl;
+  logic arrive_en;
+  logic prev_row_en;
+  logic prev_col_en;
+  logic own_row_en;
+
+  always_comb begin
+    read_ctl          = '0;
+    read_ctl.valid    = valid[ReadSource];
+    read_ctl.group    = group[ReadSource];
+    read_ctl.desc.tag = tag[ReadSource];
+    prev_ctl          = '0;
+    prev_ctl.valid    = valid[PrevSource];
+    prev_ctl.group    = group[PrevSource];
+    prev_ctl.desc.tag = tag[PrevSource];
+    own_ctl           = '0;
+    own_ctl.valid     = valid[OwnSource];
+    own_ctl.group     = group[OwnSource];
+    own_ctl.desc.tag  = tag[OwnSource];
+  end
+
+  assign arrive_en   = valid[Base] && arrive_en_i;
+  assign prev_row_en = valid[PrevSource] && prev_row_en_i;
+  assign prev_col_en = prev_row_en && prev_col_en_i && older_block;
+  assign own_row_en  = valid[OwnSource] && row_en_i;
+
+  ctl_t      rd_ctl;
+  llr_port_t rd_llr;
+  ext_port_t rd_ext;
+  fwd_t      fwd_out;
+
+  if (STAGE == 0) begin : g_entry
+    // Slice 1: the ingress writes L and clears W_R, and stage 1 writes its
+    // early rows. The two never go to one buffer of a bank.
+    cyb_window_entry u_slice (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .row_valid_i(arrive_en),
+        .row_group_i(group[Base]),
+        .row_tag_i  (tag[Base]),
+        .row_llr_i  ('0),
+        .live_i     ('0),
+        .ctl_i      (read_ctl),
+        .rd_ctl_o   (rd_ctl),
+        .rd_llr_o   (rd_llr),
+        .rd_ext_o   (rd_ext),
+        .wb_ctl_i   (own_ctl),
+        .wb_row_en_i(own_row_en),
+        .wb_ext_i   ('0),
+        .fwd_o      (fwd_out)
+    );
+
+    logic  [1:0][NUM_BANKS-1:0] row_en;
+    tag_t  [1:0]                row_tag;
+    addr_t [1:0][NUM_BANKS-1:0] row_addr;
+    logic  [1:0]                row_buf;
+
+    assign row_en   = {u_slice.wb_store, {NUM_BANKS{arrive_en}}};
+    assign row_tag  = {u_slice.wb_tag, tag[Base]};
+    assign row_addr = {u_slice.wb_addr, u_slice.row_addr};
+    assign row_buf  = {row_tag[1][0], row_tag[0][0]};
+
+    cyb_tile_writes_check #(
+        .NUM_WRITES       (2),
+        .BUF_W            (1),
+        .MAX_BUFFER_WRITES(1),
+        .ALLOWED          ('0)
+    ) u_row_check (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .wr_en_i  (row_en),
+        .wr_buf_i (row_buf),
+        .wr_tag_i (row_tag),
+        .wr_addr_i(row_addr)
+    );
+  end else if (STAGE < NUM_SOFT) begin : g_soft
+    // Slices 2 and 3. W_R: copy, the previous stage's late rows, this stage's
+    // early rows, where only the copy and a late row may meet on a tile. W_C:
+    // copy and the previous stage's columns, which never meet.
+    cyb_window_soft #(
+        .COPY_TICKS(E_GAP[PrevStage])
+    ) u_slice (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .fwd_i           (fwd),
+        .live_i          ('0),
+        .prev_wb_ctl_i   (prev_ctl),
+        .prev_wb_row_en_i(prev_row_en),
+        .prev_wb_col_en_i(prev_col_en),
+        .prev_wb_ext_i   ('0),
+        .ctl_i           (read_ctl),
+        .rd_ctl_o        (rd_ctl),
+        .rd_llr_o        (rd_llr),
+        .rd_ext_o        (rd_ext),
+        .wb_ctl_i        (own_ctl),
+        .wb_row_en_i     (own_row_en),
+        .wb_ext_i        ('0),
+        .fwd_o           (fwd_out)
+    );
+
+    logic  [2:0][NUM_BANKS-1:0] row_en;
+    tag_t  [2:0]                row_tag;
+    addr_t [2:0][NUM_BANKS-1:0] row_addr;
+    logic  [2:0]                row_buf;
+    logic  [1:0][NUM_BANKS-1:0] col_en;
+    tag_t  [1:0]                col_tag;
+    addr_t [1:0][NUM_BANKS-1:0] col_addr;
+    logic  [1:0]                col_buf;
+
+    assign row_en   = {u_slice.wb_store, u_slice.prev_row_store, {NUM_BANKS{u_slice.copy.valid}}};
+    assign row_tag  = {u_slice.wb_tag, u_slice.prev_row_tag, u_slice.copy.tag};
+    assign row_addr = {u_slice.wb_addr, u_slice.prev_row_addr, u_slice.copy_addr};
+    assign row_buf  = {row_tag[2][0], row_tag[1][0], row_tag[0][0]};
+    assign col_en   = {{NUM_BANKS{prev_col_en}}, {NUM_BANKS{u_slice.copy.valid}}};
+    assign col_tag  = {u_slice.prev_col_tag, u_slice.copy.tag};
+    assign col_addr = {u_slice.prev_col_addr, u_slice.copy_addr};
+    assign col_buf  = {col_tag[1][0], col_tag[0][0]};
+
+    cyb_tile_writes_check #(
+        .NUM_WRITES       (3),
+        .BUF_W            (1),
+        .MAX_BUFFER_WRITES(3),
+        .ALLOWED          (9'(1 << 1))
+    ) u_row_check (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .wr_en_i  (row_en),
+        .wr_buf_i (row_buf),
+        .wr_tag_i (row_tag),
+        .wr_addr_i(row_addr)
+    );
+
+    cyb_tile_writes_check #(
+        .NUM_WRITES       (2),
+        .BUF_W            (1),
+        .MAX_BUFFER_WRITES(2),
+        .ALLOWED          ('0)
+    ) u_col_check (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .wr_en_i  (col_en),
+        .wr_buf_i (col_buf),
+        .wr_tag_i (col_tag),
+        .wr_addr_i(col_addr)
+    );
+  end else begin : g_last
+    // Slice 4. W_R: copy and stage 3's late rows, which may meet on a tile.
+    // W_C: copy and stage 3's columns, which never meet.
+    half_bit_t     dec_row;
+    plane_copy_t   plane_copy;
+    plane_update_t plane_update;
+
+    cyb_window_last #(
+        .COPY_TICKS(E_GAP[PrevStage])
+    ) u_slice (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .fwd_i           (fwd),
+        .live_i          ('0),
+        .prev_wb_ctl_i   (prev_ctl),
+        .prev_wb_row_en_i(prev_row_en),
+        .prev_wb_col_en_i(prev_col_en),
+        .prev_wb_ext_i   ('0),
+        .ctl_i           (read_ctl),
+        .rd_ctl_o        (rd_ctl),
+        .dec_row_o       (dec_row),
+        .copy_o          (plane_copy),
+        .update_o        (plane_update)
+    );
+
+    logic  [1:0][NUM_BANKS-1:0] row_en;
+    tag_t  [1:0]                row_tag;
+    addr_t [1:0][NUM_BANKS-1:0] row_addr;
+    logic  [1:0]                row_buf;
+    logic  [1:0][NUM_BANKS-1:0] col_en;
+    tag_t  [1:0]                col_tag;
+    addr_t [1:0][NUM_BANKS-1:0] col_addr;
+    logic  [1:0]                col_buf;
+
+    assign row_en   = {u_slice.prev_row_store, {NUM_BANKS{u_slice.copy.valid}}};
+    assign row_tag  = {u_slice.prev_row_tag, u_slice.copy.tag};
+    assign row_addr = {u_slice.prev_row_addr, u_slice.copy_addr};
+    assign row_buf  = {row_tag[1][0], row_tag[0][0]};
+    assign col_en   = {{NUM_BANKS{prev_col_en}}, {NUM_BANKS{u_slice.copy.valid}}};
+    assign col_tag  = {u_slice.prev_col_tag, u_slice.copy.tag};
+    assign col_addr = {u_slice.prev_col_addr, u_slice.copy_addr};
+    assign col_buf  = {col_tag[1][0], col_tag[0][0]};
+
+    cyb_tile_writes_check #(
+        .NUM_WRITES       (2),
+        .BUF_W            (1),
+        .MAX_BUFFER_WRITES(2),
+        .ALLOWED          (4'(1 << 1))
+    ) u_row_check (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .wr_en_i  (row_en),
+        .wr_buf_i (row_buf),
+        .wr_tag_i (row_tag),
+        .wr_addr_i(row_addr)
+    );
+
+    cyb_tile_writes_check #(
+        .NUM_WRITES       (2),
+        .BUF_W            (1),
+        .MAX_BUFFER_WRITES(2),
+        .ALLOWED          ('0)
+    ) u_col_check (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .wr_en_i  (col_en),
+        .wr_buf_i (col_buf),
+        .wr_tag_i (col_tag),
+        .wr_addr_i(col_addr)
+    );
+  end
+
+`ifdef FORMAL
+  // Lemmas for the induction: the sequencers against the reference and the
+  // ticks since reset
+  function automatic int unsigned ring_pos(input tag_t tag, input group_t group,
+                                           input int unsigned offset);
+    int unsigned pos;
+    pos = int'(tag) * SLOT_TICKS + int'(group) + offset;
+    return (pos >= Turn) ? pos - Turn : pos;
+  endfunction
+
+  int unsigned base_pos;
+
+  assign base_pos = ring_pos(tag[Base], group[Base], 0);
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      LemmaBase :
+      assert ((group[Base] < GROUP_W'(NUM_GROUPS)) && valid[Base]
+          && (g_reader[Base].u_sched.warm_q == '0)
+          && ((ticks_q == TicksW'(Turn)) || (base_pos == int'(ticks_q))));
+    end
+  end
+
+  for (genvar reader = 1; reader < NumReaders; reader++) begin : g_reader_lemma
+    localparam int unsigned WarmSlots = (Offset[reader] + SLOT_TICKS - 1) / SLOT_TICKS;
+    localparam int unsigned StartGroup = WarmSlots * SLOT_TICKS - Offset[reader];
+
+    int unsigned warm;
+
+    assign warm = int'(g_reader[reader].u_sched.warm_q);
+
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        LemmaReaderGroup : assert (group[reader] < GROUP_W'(NUM_GROUPS));
+        LemmaReaderWarm :
+        assert ((int'(ticks_q) >= Offset[reader]) || (!valid[reader] && (tag[reader] == '0)
+            && (warm <= WarmSlots) && ((WarmSlots - warm) * SLOT_TICKS + int'(group[reader])
+            == StartGroup + int'(ticks_q))));
+        LemmaReaderFollows :
+        assert ((int'(ticks_q) < Offset[reader]) || (valid[reader] && (ring_pos(
+            tag[reader], group[reader], Offset[reader]
+        ) == base_pos)));
+      end
+    end
+  end
+
+  // the copy pipeline: stage k holds the forward of k ticks ago
+  if (STAGE > 0) begin : g_copy_lemma
+    localparam int unsigned Depth = E_GAP[PrevStage] - 1;
+
+    for (genvar k = 1; k <= Depth; k++) begin : g_stage
+      logic   held_valid;
+      tag_t   held_tag;
+      group_t held_group;
+
+      if (STAGE < NUM_SOFT) begin : g_soft
+        assign held_valid = g_soft.u_slice.u_copy.valid_q[k];
+        assign held_tag   = g_soft.u_slice.u_copy.g_stage[k].stage_q.tag;
+        assign held_group = g_soft.u_slice.u_copy.g_stage[k].stage_q.group;
+      end else begin : g_last
+        assign held_valid = g_last.u_slice.u_copy.valid_q[k];
+        assign held_tag   = g_last.u_slice.u_copy.g_stage[k].stage_q.tag;
+        assign held_group = g_last.u_slice.u_copy.g_stage[k].stage_q.group;
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (rst_ni) begin
+          LemmaCopyStage :
+          assert ((held_valid == (int'(ticks_q) >= Offset[ForwardSource] + k)) && (!held_valid
+              || ((held_group < GROUP_W'(NUM_GROUPS)) && (ring_pos(
+              tag_t'(held_tag + 1'b1), held_group, Offset[ForwardSource] + k
+          ) == base_pos))));
+        end
+      end
+    end
+  end
+`endif
+
+endmodule
