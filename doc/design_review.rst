@@ -1,0 +1,172 @@
+Design review
+=============
+
+The plan was reviewed twice before design work by reviewers who had no part
+in it. They worked concrete cases through the plan and reported only faults
+they could show. The table keeps each finding, the fix, and the test or run
+that covers it, with what that run showed on the design as it stands. The
+README's known issues list what is still open.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 28 30
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A hard write-back undoes an earlier correction. C4 corrects a
+       position in tile (8, 16) in the tick in which R5 reads row group 8.
+       R5 then writes the whole tile back and restores the error, even with
+       stage 5 disabled.
+     - High
+     - Hard stages write only the positions they correct, with per-position
+       enables. The value written is the complement of the bit the stage
+       read. Failed, disabled and bypassed codewords write nothing.
+     - ``top_finding1_stage5_on`` and ``top_finding1_stage5_off`` pass
+       bit-exact; every ``hiho_*`` unit test checks that only the model's
+       positions are written
+   * - 2
+     - R4's hard plane takes two writes per tick, the copy of group t and
+       the corrections of group t - L_HARD, which breaks a one-write-per-bank
+       budget.
+     - High
+     - The plane has a second write port. The two writes never fall in one
+       tile. Stated in ``doc/window.rst``.
+     - Proofs ``window_plane`` and ``window_hard`` (``make formal``) and
+       the slice's own assertions in every top-level test
+   * - 3
+     - Lane gating keyed to the block's tp freezes the previous pair's
+       groups still inside the lanes when tp drops.
+     - High
+     - Each lane register stage is enabled by the tp carried with the group
+       it holds, and the selector masks lanes by that tp.
+     - ``bch_array`` (tp 93, 1, 93 on back-to-back groups at 93 lanes),
+       ``soft_lanes16`` and ``soft_lanes93``, ``top_tp_step`` and
+       ``top_tp_every_block`` at TP_LANES = 4 pass; the full-size top-level
+       run was not made
+   * - 4
+     - Store-and-forward with holds at slot boundaries gives a latency that
+       varies with the gap pattern at 800 Gb/s.
+     - High
+     - Cut-through, valid-driven pipeline. The latency is fixed in taken
+       input cycles (205 cycles at full rate), and FLUSH_BLOCKS is stated.
+     - ``top_full_rate`` measures 218 cycles in every profile;
+       ``top_random_gaps`` stops on a harness fault before its gap phase
+       (known issue)
+   * - 5
+     - A late write-back lands in storage that has passed to a newer block.
+     - High
+     - Every write carries its block's tag, and storage holding another
+       block drops it.
+     - The slices' ownership assertion runs in every top-level test, all
+       bit-exact at L_SOFT = 22
+   * - 6
+     - L_SOFT = 16 is not reachable at 480 MHz, and freshness then drops.
+     - High
+     - L_SOFT is set from a per-step depth table (24 ticks). The correction
+       targets are measured in the model at that value, with a sweep of
+       L_SOFT and e_s.
+     - ``make correction``: the sweep moved the design from L_SOFT 24, e_s 2
+       to L_SOFT 22, e_s 7, 7, 7, 2; the 1.4e-2 target is still missed
+       (known issue)
+   * - 7
+     - The window budget was understated, because fields stay live for a
+       block's whole soft life.
+     - Medium
+     - Full-lifetime fields. The flip-flop count is reported against the
+       budget.
+     - Counted from the parameters in ``doc/window.rst``: 7.66 Mb against
+       6.44 Mb (known issue); the slice was not yet synthesized
+   * - 8
+     - One central window cannot be routed.
+     - High
+     - Storage in slices beside the stages. A column pass forwards the tiles
+       it reads, and late writes follow the block.
+     - ``make synth`` per unit with boundary constraints (README); the
+       window slice and layout are not yet run
+   * - 9
+     - The ingress clear overwrites live extrinsics when field buffers are
+       trimmed.
+     - High
+     - No trimming; R1 treats W_C as zero.
+     - The slice 1 assertion on ingress writes runs in every top-level test;
+       full-rate runs are bit-exact
+   * - 10
+     - A chain start assumes a zero predecessor that may be false, and a
+       resync fires the uncorrectable interrupt.
+     - Medium
+     - The chain-start block and the next are flagged. Flagged blocks never
+       set the UNCORR interrupt and are counted in CNT_FLAGGED.
+     - ``top_reset_mid_window`` and ``top_resync_flags_irq`` pass
+   * - 11
+     - A 48-bit count read in two accesses tears on a carry.
+     - Medium
+     - Reading the low word latches the high word of the same value.
+     - ``ctrl_unit_tp4`` and ``top_counter_latch`` pass
+   * - 12
+     - The first access after a reset is lost.
+     - Medium
+     - PREADY stays low until the internal reset releases, and ready_o
+       tells the upstream when the datapath takes data.
+     - ``top_rst_first_cycle`` and ``top_apb_first_cycle`` pass
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 28 30
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - R4 copies the decision before most of C3's write-backs land, so
+       about 72% of the third soft iteration's column results are never used.
+       A 5 x 5 error pattern that only C3 corrects leaves uncorrected.
+     - High
+     - A stage-3 column write that lands in or after R4's read of its row
+       group updates the hard plane where the decision changes. A stage-4
+       correction of the same position writes the same value.
+     - ``top_c3_late_update`` passes
+   * - 2
+     - Asynchronous assertion of one reset corrupts the other domain: the
+       ingress snapshot of the profile can mix bits while cyb_ctrl clears,
+       and a counter can store a half-settled sum.
+     - High
+     - Both reset inputs are synchronized on both edges, and each internal
+       reset comes from a clock flop, so its assertion is a timed path.
+     - ``top_apb_reset_mid_traffic`` and ``top_reset_mid_window`` pass; the
+       internal resets are flop outputs, so unit synthesis times their
+       paths as data
+   * - 3
+     - A closed-form solver that drops to a lower degree accepts a locator
+       whose roots do not reproduce S5 and S7 (S1 = S3 = S5 = 1, S7 = 0).
+     - High
+     - The decoding rule requires the correction to reproduce all four
+       syndromes, and the lane checks it.
+     - ``bch_lane`` and ``hiho_low_degree_mismatch`` pass; ``model-galois``
+       checks the model's rule against galois
+   * - 4
+     - Flushing with unrelated blocks corrupts the last real block.
+     - Medium
+     - The specification requires flush blocks to continue the staircase
+       encoding.
+     - ``top_flush_encoded`` passes; ``top_flush_unrelated`` shows the
+       damage that unrelated flush blocks do
+   * - 5
+     - Whether a good block survives a stray block-start depended on input
+       gaps.
+     - Medium
+     - Filler ticks are taken cycles with their data ignored, the misplaced
+       block-start cycle being the first.
+     - ``top_sync_misplaced`` passes; ``top_stray_start_gaps`` stops on a
+       harness fault (known issue)
