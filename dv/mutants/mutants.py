@@ -81,6 +81,7 @@ FILE_TESTS = {
     "cyb_bch_lane.sv": "bch_lane",
     "cyb_bch.sv": "bch_array",
     "cyb_ctrl.sv": "ctrl_unit_tp4",
+    "cyb_hiho.sv": "hiho_mixed",
 }
 
 # A line is control logic when it decides, enables or counts
