@@ -115,9 +115,9 @@ stage (16 and 93 lanes), ingress with ring and egress, and register block;
 the model's own checks and the galois check; 36 top-level tests at
 TP_LANES = 4 that compare every output pin with the model every cycle, of
 which 33 pass and three are known failures (`make test`). The
-mutant shares of the lane, register block, ingress and egress: 13 killed,
-one removed because it no longer elaborates, one waived as invisible
-(`make mutants`). Thirteen unbounded proofs of delivery order, epochs and
+mutant shares of the lane, register block, ingress, egress and hard stage:
+17 killed, one removed because it no longer elaborates, one waived as
+invisible at the ports (`make mutants`). Thirteen unbounded proofs of delivery order, epochs and
 window port budgets, each also run as SVA in simulation (`make formal`).
 
 ## Known issues
@@ -153,5 +153,6 @@ Each line is a missed target, a failing test or a part not yet built.
   the lane's stage 3 to 4 path and the soft stage slices are up to 254 ps
   short.
 - Not yet built: `make coverage`, `make pnr` (layout, equivalence and the
-  netlist test), and the mutant shares of the window, LRP finder, selector
-  and hard stage.
+  netlist test, and with it the reduced size that layout builds), and the
+  mutant shares of the window, LRP finder and selector, whose tests need
+  builds of 10 to 20 minutes each.
