@@ -43,32 +43,49 @@ HARNESS_TESTS := \
 	top_counters top_counter_latch top_counter_clear_race top_irq \
 	top_apb_reset_mid_traffic top_apb_first_cycle top_registers
 
-# long set: reduced-size soaks, then the full-size cases (TP_LANES = 93)
+# long set, reduced size
 HARNESS_LONG_TP4 := top_commit_1000 top_counters_long
+HARNESS_LONG_TESTS := $(HARNESS_LONG_TP4)
+
+# Full-size cases (TP_LANES = 93). Verilating the top at full size needs more
+# than 4.5 GB in one Verilator process even with harness.vlt, so they are not
+# part of test-long; test-full-size runs them where memory allows.
 HARNESS_LONG_TP93 := top_full_max top_tp_step top_commit_random top_commit_1000
-HARNESS_LONG_TESTS := $(HARNESS_LONG_TP4) $(addsuffix _tp93,$(HARNESS_LONG_TP93))
+HARNESS_FULL_TESTS := $(addsuffix _tp93,$(HARNESS_LONG_TP93))
 
 TESTS += $(HARNESS_TESTS)
 
-.PHONY: harness-build harness-test harness-self test-long $(HARNESS_TESTS) $(HARNESS_LONG_TESTS)
+.PHONY: harness-build harness-test harness-self test-long test-full-size
+.PHONY: $(HARNESS_TESTS) $(HARNESS_LONG_TESTS) $(HARNESS_FULL_TESTS)
 
 # One Verilated build per TP_LANES. Assertions are on and the initial state
 # is random when a test asks for it (two-state, seeded). harness.vlt names the
 # units that are Verilated on their own, one at a time, to bound the memory
-# of each Verilator process.
-$(HARNESS_BUILD)/tp%/Vcyb_sdfec_top: $(HARNESS_SRCS) $(HARNESS_HDRS) $(HARNESS_RTL) \
-    $(HARNESS_MODEL_LIB) $(HARNESS_SRC)/harness.mk $(HARNESS_SRC)/harness.vlt
+# of each Verilator process. The stamp covers the design; a change to the
+# harness alone recompiles the harness and relinks.
+HARNESS_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+$(HARNESS_BUILD)/tp%/verilated.stamp: $(HARNESS_RTL) $(HARNESS_SRC)/harness.vlt \
+    $(HARNESS_SRC)/harness.mk | $(HARNESS_MODEL_LIB)
 	@mkdir -p $(@D)
 	@echo "building the harness at TP_LANES = $* (log $(@D)/build.log)"
 	@$(HARNESS_VERILATOR) --cc --exe --build -j $(HARNESS_JOBS) --top-module cyb_sdfec \
 	  -GTP_LANES=$* --assert --x-assign unique --x-initial unique \
-	  --hierarchical --hierarchical-threads 1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-	  -Wno-fatal -Wno-lint -Wno-style -Mdir $(@D)/obj -o $(abspath $@) \
+	  --hierarchical --hierarchical-threads 1 -MAKEFLAGS "$(HARNESS_OPT)" \
+	  -Wno-fatal -Wno-lint -Wno-style -Mdir $(@D)/obj -o $(abspath $(@D))/Vcyb_sdfec_top \
 	  -I$(abspath $(dir $(HARNESS_LIST))) $(HARNESS_SRC)/harness.vlt -F $(HARNESS_LIST) \
 	  -CFLAGS "-std=c++17 -DTP_LANES=$* -I$(abspath $(HARNESS_SRC)) -I$(abspath $(HARNESS_MODEL))" \
 	  -LDFLAGS "$(abspath $(HARNESS_MODEL_LIB))" \
 	  $(abspath $(HARNESS_SRCS)) >$(@D)/build.log 2>&1 \
-	  || { tail -n 40 $(@D)/build.log; rm -f $@; exit 1; }
+	  || { tail -n 40 $(@D)/build.log; exit 1; }
+	@touch $@
+
+$(HARNESS_BUILD)/tp%/Vcyb_sdfec_top: $(HARNESS_BUILD)/tp%/verilated.stamp $(HARNESS_SRCS) \
+    $(HARNESS_HDRS) $(HARNESS_MODEL_LIB)
+	@rm -f $@
+	@$(MAKE) --no-print-directory -C $(@D)/obj -f Vcyb_sdfec.mk -j $(HARNESS_JOBS) \
+	  $(HARNESS_OPT) >>$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+	@test -x $@ || { echo "no harness executable after the build"; exit 1; }
 
 harness-build: $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top
 
@@ -101,6 +118,16 @@ test-long:
 
 harness-long-%:
 	@$(RUN_CHECK) --expect --timeout $(HARNESS_LONG_TIMEOUT) test-long $* -- \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $*
+
+test-full-size:
+	@rm -rf $(CHECK_DIR)/test-full-size
+	-@CHECK_KEEP_GOING=1 $(MAKE) --no-print-directory -k -f $(firstword $(MAKEFILE_LIST)) \
+	  $(addprefix harness-full-,$(HARNESS_FULL_TESTS))
+	@$(RUN_CHECK) --sum test-full-size
+
+harness-full-%:
+	@$(RUN_CHECK) --expect --timeout $(HARNESS_LONG_TIMEOUT) test-full-size $* -- \
 	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $*
 
 # Outside CI: every test with a second reference model in place of the design.

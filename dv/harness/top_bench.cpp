@@ -103,16 +103,27 @@ int RxBlock::payload_errors() const {
 
 uint64_t Bench::total_cycles_ = 0;
 
-Bench::Bench(VerilatedContext* context, const BenchOptions& options)
+// Every bench has its own context, because Verilator takes no second model
+// into a context whose time has moved.
+Bench::Bench(const BenchOptions& options)
     : options_(options),
-      context_(context),
-      dut_(new Dut(context)),
+      context_(new VerilatedContext),
+      dut_(nullptr),
       model_(new cyb::Model(options.tp_lanes)),
       source_(options.seed * 7919 + 1),
       rng_(options.seed * 104729 + 3),
       payload_rng_(options.seed * 15485863 + 11),
       channel_rng_(options.seed * 1299709 + 5) {
   apb_.set_idle_noise(options.idle_noise);
+  context_->fatalOnError(false);
+  if (options.random_init) {
+    context_->randReset(2);
+    context_->randSeed(int(options.seed % 1000000) + 17);
+  }
+  // The state before both resets have reached the design is undefined, so
+  // its assertions start only once both internal resets are active.
+  context_->assertOn(false);
+  dut_.reset(new Dut(context_.get()));
 }
 
 Bench::~Bench() { dut_->final(); }
@@ -175,6 +186,10 @@ void Bench::cycle() {
     apb_known_ = true;
     epoch_ = 0;
     last_apb_reset_ = cycle_;
+  }
+  if (!assertions_on_ && datapath_known_ && apb_known_) {
+    context_->assertOn(true);
+    assertions_on_ = true;
   }
 
   cyb::PinsIn in;

@@ -74,6 +74,7 @@ struct BenchOptions {
   double llr_scale = 8.0;
   bool clean = false;  // noise-free LLRs of clean_magnitude
   int clean_magnitude = 20;
+  bool random_init = false;  // random two-state initial state, seeded
 };
 
 struct RxBlock {
@@ -88,7 +89,7 @@ struct RxBlock {
 
 class Bench {
  public:
-  Bench(VerilatedContext* context, const BenchOptions& options);
+  explicit Bench(const BenchOptions& options);
   ~Bench();
 
   const BenchOptions& options() const { return options_; }
@@ -157,7 +158,7 @@ class Bench {
   void fill_junk(cyb::PinsIn& in);
 
   BenchOptions options_;
-  VerilatedContext* context_;
+  std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Dut> dut_;
   std::unique_ptr<cyb::Model> model_;
   Source source_;
@@ -175,6 +176,7 @@ class Bench {
   std::deque<bool> preset_history_;
   bool datapath_known_ = false;
   bool apb_known_ = false;
+  bool assertions_on_ = false;
   uint16_t epoch_ = 0;
   uint64_t last_apb_reset_ = 0;
   static uint64_t total_cycles_;

@@ -42,7 +42,7 @@ void note(const char* format, ...) {
 std::unique_ptr<Bench> make_bench(const TestRun& run, BenchOptions options = BenchOptions()) {
   options.tp_lanes = run.tp_lanes;
   if (options.seed == 1) options.seed = run.seed;
-  auto bench = std::make_unique<Bench>(run.context, options);
+  auto bench = std::make_unique<Bench>(options);
   bench->reset_all();
   return bench;
 }
@@ -142,8 +142,10 @@ bool same_outputs(const std::vector<RxBlock>& a, const std::vector<RxBlock>& b,
 
 // full-rate stream under one profile, flushed with encoded blocks
 void stream_test(const TestRun& run, const cyb::Profile& profile, int blocks, const char* what,
-                 double gap_probability = 0.0, std::vector<RxBlock>* outputs = nullptr) {
+                 double gap_probability = 0.0, std::vector<RxBlock>* outputs = nullptr,
+                 bool random_init = false) {
   BenchOptions options;
+  options.random_init = random_init;
   auto bench = make_bench(run, options);
   set_profile_now(*bench, profile);
   bench->source().set_gaps(gap_probability, 6);
@@ -245,9 +247,8 @@ void test_gaps(const TestRun& run) {
 
 // random two-state initial state
 void test_random_init(const TestRun& run) {
-  run.context->randReset(2);
-  run.context->randSeed(int(run.seed % 100000) + 17);
-  stream_test(run, default_profile(run), 6 * run.scale, "random initial state");
+  stream_test(run, default_profile(run), 6 * run.scale, "random initial state", 0.0, nullptr,
+              true);
 }
 
 // tp and the rest of the profile changing on every block

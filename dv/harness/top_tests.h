@@ -6,12 +6,9 @@
 #include <cstdint>
 #include <vector>
 
-class VerilatedContext;
-
 namespace top {
 
 struct TestRun {
-  VerilatedContext* context;
   int tp_lanes;
   uint64_t seed;
   int scale;  // block count factor, 1 for the regular set
