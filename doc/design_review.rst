@@ -57,8 +57,7 @@ First review
      - Cut-through, valid-driven pipeline. The latency is fixed in taken
        input cycles (205 cycles at full rate), and FLUSH_BLOCKS is stated.
      - ``top_full_rate`` measures 218 cycles in every profile;
-       ``top_random_gaps`` stops on a harness fault before its gap phase
-       (known issue)
+       ``top_random_gaps`` measures 214 ticks under 35% random gaps
    * - 5
      - A late write-back lands in storage that has passed to a newer block.
      - High
@@ -168,5 +167,4 @@ Second review
      - Medium
      - Filler ticks are taken cycles with their data ignored, the misplaced
        block-start cycle being the first.
-     - ``top_sync_misplaced`` passes; ``top_stray_start_gaps`` stops on a
-       harness fault (known issue)
+     - ``top_sync_misplaced`` and ``top_stray_start_gaps`` pass

@@ -113,8 +113,12 @@ listed beside it.
 Verification in CI: unit tests of the lane, lane array, hard stage, soft
 stage (16 and 93 lanes), ingress with ring and egress, and register block;
 the model's own checks and the galois check; 36 top-level tests at
-TP_LANES = 4 that compare every output pin with the model every cycle, of
-which 33 pass and three are known failures (`make test`). The
+TP_LANES = 4 that compare every output pin with the model every cycle, all
+passing (`make test`). Under 35% random input gaps the latency is 578 to 697
+cycles and always 214 ticks, with the same output as at full rate
+(`top_random_gaps`). Outside CI, `make test-long` runs 1,000 random commits
+under full-rate traffic at TP_LANES = 4 (792 blocks, every block 18 cycles
+apart, final epoch 1000) and a long counter run, both passing. The
 mutant shares of the lane, register block, ingress, egress and hard stage:
 17 killed, one removed because it no longer elaborates, one waived as
 invisible at the ports (`make mutants`). Thirteen unbounded proofs of delivery order, epochs and
@@ -131,17 +135,10 @@ Each line is a missed target, a failing test or a part not yet built.
   shorter L_SOFT.
 - At 1.9e-2 the 93/93/93 profile leaves more errors than 42/15/15 (both
   decoders have collapsed there).
-- `top_random_gaps` and `top_stray_start_gaps` stop when the harness builds
-  its second model in one simulator context, so the latency under random
-  gaps and the gap independence of a stray block-start are not yet measured
-  at the top level (listed in `dv/known_failures.txt`).
-- `top_random_init` fails on an ingress assertion in the first cycle: from a
-  random start the reset synchronizer output can be high before any reset,
-  and the assertions then judge random state. The harness must hold
-  assertions off until the first reset.
-- The full-size top-level tests (tp stepping 93 to 1, 1,000 random commits)
-  and `make test-long` were not run; the full-size Verilator build of the top
-  was not completed.
+- The full-size top-level tests (`top_full_max`, `top_tp_step`,
+  `top_commit_random` and `top_commit_1000` at TP_LANES = 93) were not run:
+  Verilating the whole top at that size ran out of memory. They ran at
+  TP_LANES = 4, where tp steps 4, 1, 4.
 - The window holds 7.66 Mb of flip-flops by its parameters against the
   architecture's 6.44 Mb (design review finding 7). The copy pipelines that
   e_s = 7 needs account for most of the difference. Not yet counted by
@@ -152,6 +149,9 @@ Each line is a missed target, a failing test or a part not yet built.
 - Several units meet 480 MHz only by the layout estimate; with ideal clocks
   the lane's stage 3 to 4 path and the soft stage slices are up to 254 ps
   short.
+- `make lint` runs Verilator's front end (`--json-only -Wall`) on the whole
+  top, because its full lint pass of the top ran out of memory. Loops that
+  only the later passes find are left to `make elab`.
 - Not yet built: `make coverage`, `make pnr` (layout, equivalence and the
   netlist test, and with it the reduced size that layout builds), and the
   mutant shares of the window, LRP finder and selector, whose tests need
