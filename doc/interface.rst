@@ -327,8 +327,9 @@ Egress
 
 Row group g of B(n) is read in tick 18n + g + LAT_TICKS, after every write of
 C5 has landed. ``out_data_o[r][c]`` is d of B(n)[12g + r][c] for c = 0 to 179,
-with ``out_block_start_o`` high for g = 0. ``out_data_o`` is undefined when
-``out_valid_o`` is low.
+with ``out_block_start_o`` high for g = 0. ``out_block_start_o`` and
+``out_data_o`` are undefined when ``out_valid_o`` is low, and ``status_o``
+when ``status_valid_o`` is low.
 
 Ingress
 -------
@@ -521,7 +522,8 @@ taken as 0. ``pprot_i`` is ignored.
 * a write to SOFT1..3 whose merged TP is 0 or greater than TP_LANES;
 * a write to IRQ_CFG whose merged STAGE is 0 or greater than 5.
 
-Reads never fail except at unmapped addresses.
+Reads never fail except at unmapped addresses. Outside an access phase
+``prdata_o`` and ``pslverr_o`` are undefined.
 
 Resets and ready
 ----------------
