@@ -68,9 +68,8 @@ cycles: 218 cycles at full rate.
 ## Build and test
 
 The test command is `make test`. CI runs `.ci/run`, which installs what it
-needs and runs `make lint`, `make test`, `make elab`, `make mutants` and
-`make formal`, and
-ends with a line `N passed, N failed`. `tools/README.rst` says which tool
+needs, runs `make lint`, `make test`, `make elab`, `make mutants` and
+`make formal`, and ends with a line `N passed, N failed`. `tools/README.rst` says which tool
 runs each step. Outside CI, `make synth` synthesizes each unit at full size
 and `make correction` runs the correction measurements in the model.
 
