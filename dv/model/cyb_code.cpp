@@ -286,6 +286,7 @@ SoftOut soft_decode(const SoftIn& in) {
   }
 
   // soft input, decision and reliability; known zeros of a chain start
+  int soft[kCwLen] = {};
   int mag[kCwLen];
   uint8_t hard[kCwLen];
   const int first = in.chain_start ? kCwHalf : 0;
@@ -297,6 +298,7 @@ SoftOut soft_decode(const SoftIn& in) {
       continue;
     }
     int r = soft_input(in.llr[p], in.ext[p], in.alpha);
+    soft[p] = r;
     hard[p] = r < 0 ? 1 : 0;
     mag[p] = r < 0 ? -r : r;
     if (hard[p]) synd = synd ^ t.synd[p];
@@ -413,8 +415,12 @@ SoftOut soft_decode(const SoftIn& in) {
       out.ext[p] = 0;
       continue;
     }
-    int magnitude = (comp >= 0 && in_best[p] != in_comp[p]) ? diff : beta;
+    const bool differ = comp >= 0 && in_best[p] != in_comp[p];
+    int magnitude = differ ? diff : beta;
     out.ext[p] = int8_t(out.hd[p] ? -magnitude : magnitude);
+    if (differ && in.subtract_input) {
+      out.ext[p] = int8_t(std::clamp(out.ext[p] - soft[p], -kLlrLimit, kLlrLimit));
+    }
   }
   return out;
 }

@@ -72,6 +72,7 @@ struct SoftIn {
   int8_t ext[kCwLen];  // extrinsic of the other dimension
   int alpha, beta, tp;
   bool chain_start;
+  bool subtract_input;  // sweep variant: w = r' - r where D and C differ
 };
 
 struct SoftOut {

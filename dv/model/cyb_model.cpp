@@ -69,6 +69,7 @@ struct BlockStore {
   std::vector<int8_t> ext_col = std::vector<int8_t>(kBlkPositions, 0);
   std::vector<uint8_t> channel = std::vector<uint8_t>(kBlkPositions, 0);
   std::vector<uint8_t> decision = std::vector<uint8_t>(kBlkPositions, 0);
+  std::vector<uint8_t> mark;  // bit-marking variant only
   bool copied[kNumGroups] = {};
 
   int uncorr[kNumStages] = {};
@@ -79,6 +80,7 @@ struct BlockStore {
 };
 
 struct SoftWrite {
+  int stage;
   int64_t pair;
   int codeword;
   bool chain_start;
@@ -86,6 +88,7 @@ struct SoftWrite {
 };
 
 struct HardWrite {
+  int stage;
   int64_t pair;
   int codeword;
   int count;
@@ -98,6 +101,7 @@ struct PlaneCopy {
   int group;
   uint8_t channel[kGroupRows][kBlkCols];
   uint8_t decision[kGroupRows][kBlkCols];
+  uint8_t mark[kGroupRows][kBlkCols];
 };
 
 struct TickResult {
@@ -115,7 +119,7 @@ struct TickResult {
 
 class Core {
  public:
-  explicit Core(const Schedule& schedule) : schedule_(schedule) {
+  Core(const Schedule& schedule, const Variant& variant) : schedule_(schedule), variant_(variant) {
     for (int s = 0; s < kNumStages; s++) offset_[s] = schedule.offset(s);
     lat_ticks_ = schedule.lat_ticks();
   }
@@ -128,12 +132,19 @@ class Core {
     blocks_.clear();
     soft_writes_.clear();
     hard_writes_.clear();
+    for (auto& a : anchors_) a.clear();
   }
+
+  void set_observer(Observer* observer) { observer_ = observer; }
 
   TickResult taken(bool block_start, const int8_t llr[kGroupRows][kBlkCols],
                    const Profile& profile, uint16_t epoch);
 
  private:
+  uint8_t marked(int llr, int ext_row, int ext_col) const {
+    return std::abs(llr + ext_row + ext_col) >= variant_.mark_threshold ? 1 : 0;
+  }
+
   BlockStore* block(int64_t slot) {
     auto it = blocks_.find(slot);
     return it == blocks_.end() ? nullptr : it->second.get();
@@ -151,6 +162,8 @@ class Core {
   void land(std::vector<PlaneCopy>& copies);
 
   Schedule schedule_;
+  Variant variant_;
+  Observer* observer_ = nullptr;
   int offset_[kNumStages];
   int lat_ticks_;
   IngressState state_ = IngressState::kHunt;
@@ -160,6 +173,8 @@ class Core {
   std::map<int64_t, std::unique_ptr<BlockStore>> blocks_;
   std::map<int64_t, std::vector<SoftWrite>> soft_writes_;
   std::map<int64_t, std::vector<HardWrite>> hard_writes_;
+  // anchoring variant: per hard stage and pair, which codewords ended decoded
+  std::map<int64_t, std::array<uint8_t, kCwHalf>> anchors_[kNumHard];
 };
 
 void Core::accept(bool chain_start, const Profile& profile, uint16_t epoch) {
@@ -171,6 +186,7 @@ void Core::accept(bool chain_start, const Profile& profile, uint16_t epoch) {
   b->chain_next = !chain_start && previous != nullptr && previous->chain_start;
   b->profile = profile;
   b->epoch = epoch;
+  if (variant_.guard == Variant::Guard::kMark) b->mark.assign(kBlkPositions, 0);
   blocks_[slot] = std::move(b);
   last_slot_ = slot;
 }
@@ -277,6 +293,7 @@ void Core::soft_pass(int stage, int64_t pair, int group) {
   in.beta = newer->profile.beta[stage];
   in.tp = newer->profile.tp[stage];
   in.chain_start = newer->chain_start;
+  in.subtract_input = variant_.subtract_input;
   std::vector<SoftWrite>& queue = soft_writes_[tick_ + schedule_.l_soft];
 
   for (int k = 0; k < kGroupRows; k++) {
@@ -295,8 +312,10 @@ void Core::soft_pass(int stage, int64_t pair, int group) {
       in.ext[kCwHalf + p] = newer->ext_col[j];
     }
     SoftOut out = soft_decode(in);
+    if (observer_ != nullptr) observer_->soft_decoded(stage, pair, cw, in, out);
     if (out.uncorrectable) newer->uncorr[stage]++;
     SoftWrite w;
+    w.stage = stage;
     w.pair = pair;
     w.codeword = cw;
     w.chain_start = newer->chain_start;
@@ -321,12 +340,31 @@ void Core::hard_pass(int stage, int64_t pair, int group, std::vector<PlaneCopy>&
         int i = BlockStore::index(group * kGroupRows + r, col);
         c.channel[r][col] = newer->llr[i] < 0 ? 1 : 0;
         c.decision[r][col] = plane_decision(newer->llr[i], newer->ext_row[i], newer->ext_col[i]);
+        c.mark[r][col] = marked(newer->llr[i], newer->ext_row[i], newer->ext_col[i]);
       }
     }
     copy = &c;
   }
 
-  if (newer->profile.bypass || !newer->profile.hard_en[stage - kNumSoft]) return;
+  const int hard = stage - kNumSoft;
+  if (newer->profile.bypass || !newer->profile.hard_en[hard]) return;
+
+  const bool guarded =
+      variant_.guard != Variant::Guard::kNone && ((variant_.guard_stages >> hard) & 1u);
+  std::map<int64_t, std::array<uint8_t, kCwHalf>>& anchors = anchors_[hard];
+  if (group == 0) {
+    anchors[pair].fill(0);
+    while (!anchors.empty() && anchors.begin()->first < pair - 1) anchors.erase(anchors.begin());
+  }
+  auto previous = anchors.find(pair - 1);
+  const uint8_t* anchored = previous != anchors.end() ? previous->second.data() : nullptr;
+
+  // Column group t minus row group g below this limit: the previous stage's
+  // column write to the tile landed before our row pass read it.
+  const int previous_latency = stage - 1 < kNumSoft ? schedule_.l_soft : schedule_.l_hard;
+  const int fresh_limit = variant_.fresh_only
+                              ? offset_[stage] - offset_[stage - 1] - kSlotTicks - previous_latency
+                              : kNumGroups;
 
   std::vector<HardWrite>& queue = hard_writes_[tick_ + schedule_.l_hard];
   uint8_t dec[kCwLen];
@@ -338,12 +376,31 @@ void Core::hard_pass(int stage, int64_t pair, int group, std::vector<PlaneCopy>&
           copy != nullptr ? copy->decision[k][p] : newer->decision[BlockStore::index(cw, p)];
     }
     HardOut h = hard_decode(dec, newer->chain_start);
+    bool refused = false;
+    if (guarded && !h.uncorrectable) {
+      for (int e = 0; e < h.count; e++) {
+        const int p = h.pos[e];
+        if (variant_.guard == Variant::Guard::kAnchor) {
+          refused |= p < kCwHalf && anchored != nullptr && anchored[p] &&
+                     cw / kGroupRows - p / kGroupRows < fresh_limit;
+        } else if (p < kCwHalf) {
+          refused |= older->mark[BlockStore::index(p, cw)] != 0;
+        } else {
+          refused |= (copy != nullptr ? copy->mark[k][p - kCwHalf]
+                                      : newer->mark[BlockStore::index(cw, p - kCwHalf)]) != 0;
+        }
+      }
+    }
+    if (observer_ != nullptr) observer_->hard_decoded(stage, pair, cw, dec, h, refused);
+    if (refused) h.uncorrectable = true;
+    anchors[pair][cw] = !h.uncorrectable && h.count <= variant_.anchor_max ? 1 : 0;
     if (h.uncorrectable) {
       newer->uncorr[stage]++;
       continue;
     }
     if (h.count == 0) continue;
     HardWrite w;
+    w.stage = stage;
     w.pair = pair;
     w.codeword = cw;
     w.count = h.count;
@@ -402,6 +459,7 @@ void Core::land(std::vector<PlaneCopy>& copies) {
         int i = BlockStore::index(c.group * kGroupRows + r, col);
         b->channel[i] = c.channel[r][col];
         b->decision[i] = c.decision[r][col];
+        if (!b->mark.empty()) b->mark[i] = c.mark[r][col];
       }
     }
     b->copied[c.group] = true;
@@ -414,7 +472,16 @@ void Core::land(std::vector<PlaneCopy>& copies) {
       BlockStore* newer = live_block(w.pair);
       if (newer == nullptr) continue;
       const int cw = w.codeword;
-      for (int p = 0; p < kCwHalf; p++) newer->ext_row[BlockStore::index(cw, p)] = w.ext[kCwHalf + p];
+      const bool row_copied = newer->copied[cw / kGroupRows];
+      for (int p = 0; p < kCwHalf; p++) {
+        int i = BlockStore::index(cw, p);
+        if (observer_ != nullptr && !row_copied &&
+            plane_decision(newer->llr[i], newer->ext_row[i], newer->ext_col[i]) !=
+                plane_decision(newer->llr[i], w.ext[kCwHalf + p], newer->ext_col[i])) {
+          observer_->decision_changed(w.pair, cw, p, 2 * w.stage);
+        }
+        newer->ext_row[i] = w.ext[kCwHalf + p];
+      }
       if (w.chain_start) continue;
       BlockStore* older = live_block(w.pair - 1);
       if (older == nullptr) continue;
@@ -423,7 +490,19 @@ void Core::land(std::vector<PlaneCopy>& copies) {
         if (older->copied[p / kGroupRows]) {
           uint8_t before = plane_decision(older->llr[i], older->ext_row[i], older->ext_col[i]);
           uint8_t after = plane_decision(older->llr[i], older->ext_row[i], w.ext[p]);
-          if (before != after) older->decision[i] = after;
+          if (before != after) {
+            if (observer_ != nullptr && older->decision[i] != after) {
+              observer_->decision_changed(w.pair - 1, p, cw, 2 * w.stage + 1);
+            }
+            older->decision[i] = after;
+            if (!older->mark.empty()) {
+              older->mark[i] = marked(older->llr[i], older->ext_row[i], w.ext[p]);
+            }
+          }
+        } else if (observer_ != nullptr &&
+                   plane_decision(older->llr[i], older->ext_row[i], older->ext_col[i]) !=
+                       plane_decision(older->llr[i], older->ext_row[i], w.ext[p])) {
+          observer_->decision_changed(w.pair - 1, p, cw, 2 * w.stage + 1);
         }
         older->ext_col[i] = w.ext[p];
       }
@@ -440,11 +519,14 @@ void Core::land(std::vector<PlaneCopy>& copies) {
       BlockStore* older = live_block(w.pair - 1);
       for (int e = 0; e < w.count; e++) {
         int p = w.pos[e];
-        if (p < kCwHalf) {
-          older->decision[BlockStore::index(p, w.codeword)] = w.value[e];
-        } else {
-          newer->decision[BlockStore::index(w.codeword, p - kCwHalf)] = w.value[e];
+        BlockStore* target = p < kCwHalf ? older : newer;
+        int i = p < kCwHalf ? BlockStore::index(p, w.codeword)
+                            : BlockStore::index(w.codeword, p - kCwHalf);
+        if (observer_ != nullptr && target->decision[i] != w.value[e]) {
+          observer_->decision_changed(target->slot, i / kBlkCols, i % kBlkCols,
+                                      2 * w.stage + (p < kCwHalf ? 1 : 0));
         }
+        target->decision[i] = w.value[e];
       }
     }
     hard_writes_.erase(hard);
@@ -723,10 +805,10 @@ void Control::edge(const Status* status, int missing, int misplaced) {
 // ---------------------------------------------------------------------------
 // pins
 
-Model::Model(int tp_lanes, const Schedule& schedule)
+Model::Model(int tp_lanes, const Schedule& schedule, const Variant& variant)
     : tp_lanes_(tp_lanes),
       schedule_(schedule),
-      core_(std::make_unique<Core>(schedule)),
+      core_(std::make_unique<Core>(schedule, variant)),
       control_(std::make_unique<Control>(tp_lanes, schedule)) {
   if (tp_lanes < 1 || tp_lanes > kTpMax) {
     std::fprintf(stderr, "cyb_model: TP_LANES %d out of range\n", tp_lanes);
@@ -740,6 +822,7 @@ Model::~Model() = default;
 uint64_t Model::counter(int index) const { return control_->counter(index); }
 const Profile& Model::active_profile() const { return control_->active(); }
 uint16_t Model::epoch() const { return control_->epoch(); }
+void Model::set_observer(Observer* observer) { core_->set_observer(observer); }
 
 PinsOut Model::step(const PinsIn& in) {
   // internal resets lag their inputs by two cycles; before cycle 0 both are asserted

@@ -101,12 +101,41 @@ static_assert(Schedule().offset(kNumStages - 1) == kOffset[kNumStages - 1], "sta
 static_assert(Schedule().lat_ticks() == kLatTicks, "LAT_TICKS");
 static_assert(Schedule().flush_blocks() == kFlushBlocks, "FLUSH_BLOCKS");
 
+// Decoding-rule variants for the correction sweeps. The defaults are the
+// specified rules, and only they describe the design.
+struct Variant {
+  enum class Guard { kNone, kAnchor, kMark };
+  Guard guard = Guard::kNone;
+  unsigned guard_stages = 0;  // bit 0 stage 4, bit 1 stage 5
+  int mark_threshold = 0;     // bit marking: |L + W_R + W_C| at or above this
+  int anchor_max = kBchT;     // anchoring: most corrections that still set an anchor
+  bool fresh_only = false;    // anchoring: only tiles that the previous column pass
+                              // wrote before this stage's row pass read them
+  bool subtract_input = false;  // extrinsic w = r' - r where C differs
+};
+
+// Optional view of the datapath for diagnostics. Pass numbers are
+// 2 * stage + 1 for a column pass, stage 0 .. 4, so R1 is 0 and C5 is 9.
+class Observer {
+ public:
+  virtual ~Observer() = default;
+  // a decision of block `slot` changed (soft fields before the R4 copy, the plane after)
+  virtual void decision_changed(int64_t slot, int row, int col, int pass) = 0;
+  // a soft stage decoded codeword `codeword` of `pair`
+  virtual void soft_decoded(int stage, int64_t pair, int codeword, const SoftIn& in,
+                            const SoftOut& out) = 0;
+  // a hard stage decoded a codeword from `dec`; refused is set when a guard failed it
+  virtual void hard_decoded(int stage, int64_t pair, int codeword, const uint8_t dec[kCwLen],
+                            const HardOut& out, bool refused) = 0;
+};
+
 class Core;
 class Control;
 
 class Model {
  public:
-  explicit Model(int tp_lanes, const Schedule& schedule = Schedule());
+  explicit Model(int tp_lanes, const Schedule& schedule = Schedule(),
+                 const Variant& variant = Variant());
   ~Model();
   Model(const Model&) = delete;
   Model& operator=(const Model&) = delete;
@@ -122,6 +151,8 @@ class Model {
   uint64_t counter(int index) const;
   const Profile& active_profile() const;
   uint16_t epoch() const;
+
+  void set_observer(Observer* observer);
 
  private:
   int tp_lanes_;

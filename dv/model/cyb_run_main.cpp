@@ -1,10 +1,13 @@
 // Post-FEC error count of an LLR stream run through the model at full rate
 
+#include <algorithm>
 #include <chrono>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <map>
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -34,14 +37,162 @@ std::vector<int> parse_list(const char* text) {
                "cyb_run: %s\n"
                "usage: cyb_run --blocks N --flush F [--tp 42,15,15] [--alpha 8,10,12]\n"
                "       [--beta 8,10,12] [--hard 3] [--lanes 93] [--lsoft 24] [--egap 2,2,2,2]\n"
+               "       [--guard anchor|mark] [--guard-stages 3] [--mark 40] [--fresh 1]\n"
+               "       [--anchor-max 4] [--subtract 1]\n"
+               "       [--diagnose FILE]\n"
                "       < stream from gen_llr.py --stream\n",
                message);
   std::exit(2);
 }
 
+const char* const kPassNames[2 * kNumStages] = {"R1", "C1", "R2", "C2", "R3",
+                                                "C3", "R4", "C4", "R5", "C5"};
+
+// Follows every decision and every hard decode against the sent bits, and
+// explains each wrong output bit. A miscorrection is a successful decode of a
+// codeword holding more than four errors that flips at least one correct bit.
+class Diagnosis : public Observer {
+ public:
+  explicit Diagnosis(FILE* out) : out_(out) {
+    std::fprintf(out_, "block row col last wR4 wC4 wR5 wC5 miscorr flipped_by_miscorr stall "
+                       "soft_wrong\n");
+  }
+
+  void sent(int64_t slot, const std::vector<uint8_t>& bits) {
+    truth_[slot] = bits;
+    last_[slot].assign(bits.size(), -1);
+  }
+
+  void decision_changed(int64_t slot, int row, int col, int pass) override {
+    auto it = last_.find(slot);
+    if (it != last_.end()) it->second[size_t(row) * kBlkCols + col] = int8_t(pass);
+  }
+
+  void soft_decoded(int stage, int64_t pair, int codeword, const SoftIn&,
+                    const SoftOut& out) override {
+    if (out.uncorrectable) return;
+    uint8_t want[kCwLen];
+    if (!expected(pair, codeword, want)) return;
+    for (int p = 0; p < kCwLen; p++) {
+      if (out.hd[p] != want[p]) {
+        record(pair).soft_wrong[codeword] |= uint8_t(1u << stage);
+        return;
+      }
+    }
+  }
+
+  void hard_decoded(int stage, int64_t pair, int codeword, const uint8_t dec[kCwLen],
+                    const HardOut& out, bool refused) override {
+    uint8_t want[kCwLen];
+    if (!expected(pair, codeword, want)) return;
+    const int hard = stage - kNumSoft;
+    int weight = 0;
+    for (int p = 0; p < kCwLen; p++) weight += dec[p] != want[p];
+    bool wrong_flip = false;
+    for (int e = 0; e < out.count && !out.uncorrectable; e++) {
+      wrong_flip |= dec[out.pos[e]] == want[out.pos[e]];
+    }
+    PairRecord& r = record(pair);
+    r.weight[hard][codeword] = int16_t(weight);
+    const bool corrects = !out.uncorrectable && out.count > 0;
+    const bool miscorrects = corrects && weight > kBchT && wrong_flip;
+    if (miscorrects && !refused) r.miscorr[hard][codeword] = 1;
+    long long* tally = stats_[hard];
+    if (corrects && !refused) tally[miscorrects ? 0 : 1]++;
+    if (refused) tally[miscorrects ? 2 : 3]++;
+  }
+
+  // one line per wrong payload bit of block `slot`
+  void explain(int64_t slot, const std::vector<uint8_t>& got, const std::vector<uint8_t>& want) {
+    const PairRecord& rows = record(slot);
+    const PairRecord& cols = record(slot + 1);
+    const std::vector<int8_t>& last = last_[slot];
+    for (int r = 0; r < kBlkRows; r++) {
+      for (int c = 0; c < kPayloadCols; c++) {
+        size_t i = size_t(r) * kPayloadCols + c;
+        if (got[i] == want[i]) continue;
+        const int pass = last[size_t(r) * kBlkCols + c];
+        std::string miscorr;
+        bool flipped = false;
+        for (int h = 0; h < kNumHard; h++) {
+          const int stage = kNumSoft + h;
+          if (rows.miscorr[h][r]) {
+            append(miscorr, kPassNames[2 * stage]);
+            flipped |= pass == 2 * stage;
+          }
+          if (cols.miscorr[h][c]) {
+            append(miscorr, kPassNames[2 * stage + 1]);
+            flipped |= pass == 2 * stage + 1;
+          }
+        }
+        std::string soft;
+        for (int s = 0; s < kNumSoft; s++) {
+          if ((rows.soft_wrong[r] >> s) & 1) append(soft, kPassNames[2 * s]);
+          if ((cols.soft_wrong[c] >> s) & 1) append(soft, kPassNames[2 * s + 1]);
+        }
+        const bool stall = rows.weight[1][r] > kBchT && cols.weight[1][c] > kBchT;
+        std::fprintf(out_, "%lld %d %d %s %d %d %d %d %s %d %d %s\n", (long long)slot, r, c,
+                     pass < 0 ? "none" : kPassNames[pass], rows.weight[0][r], cols.weight[0][c],
+                     rows.weight[1][r], cols.weight[1][c], miscorr.empty() ? "-" : miscorr.c_str(),
+                     flipped ? 1 : 0, stall ? 1 : 0, soft.empty() ? "-" : soft.c_str());
+      }
+    }
+  }
+
+  void retire(int64_t slot) {
+    pairs_.erase(slot);
+    last_.erase(slot);
+    truth_.erase(slot - 1);
+  }
+
+  // hard-stage decode tallies: miscorrections, good corrections, refused bad, refused good
+  void print_stats() const {
+    for (int h = 0; h < kNumHard; h++) {
+      std::printf(" miscorr%d=%lld goodcorr%d=%lld refused_bad%d=%lld refused_good%d=%lld", h + 4,
+                  stats_[h][0], h + 4, stats_[h][1], h + 4, stats_[h][2], h + 4, stats_[h][3]);
+    }
+  }
+
+ private:
+  static void append(std::string& list, const char* name) {
+    if (!list.empty()) list += ",";
+    list += name;
+  }
+
+  struct PairRecord {
+    int16_t weight[kNumHard][kCwHalf] = {};  // -1 where not decoded
+    uint8_t miscorr[kNumHard][kCwHalf] = {};
+    uint8_t soft_wrong[kCwHalf] = {};
+    PairRecord() {
+      for (auto& w : weight) std::fill(w, w + kCwHalf, int16_t(-1));
+    }
+  };
+
+  PairRecord& record(int64_t pair) { return pairs_[pair]; }
+
+  // the sent codeword of pair `pair`; the first pair's predecessor is zero
+  bool expected(int64_t pair, int codeword, uint8_t want[kCwLen]) const {
+    auto newer = truth_.find(pair);
+    auto older = truth_.find(pair - 1);
+    if (newer == truth_.end() || (pair > 0 && older == truth_.end())) return false;
+    for (int p = 0; p < kCwHalf; p++) {
+      want[p] = pair > 0 ? older->second[size_t(p) * kBlkCols + codeword] : 0;
+      want[kCwHalf + p] = newer->second[size_t(codeword) * kBlkCols + p];
+    }
+    return true;
+  }
+
+  FILE* out_;
+  std::map<int64_t, std::vector<uint8_t>> truth_;
+  std::map<int64_t, std::vector<int8_t>> last_;
+  std::map<int64_t, PairRecord> pairs_;
+  long long stats_[kNumHard][4] = {};
+};
+
 class Runner {
  public:
-  Runner(int lanes, const Schedule& schedule) : model_(lanes, schedule) {
+  Runner(int lanes, const Schedule& schedule, const Variant& variant)
+      : model_(lanes, schedule, variant) {
     PinsIn in;
     in.rst_n = false;
     in.preset_n = false;
@@ -98,6 +249,7 @@ class Runner {
 
   std::deque<std::vector<uint8_t>>& received() { return received_; }
   std::deque<Status>& statuses() { return statuses_; }
+  Model& model() { return model_; }
 
  private:
   Model model_;
@@ -116,6 +268,8 @@ int main(int argc, char** argv) {
   std::vector<int> beta = {kBetaDefault[0], kBetaDefault[1], kBetaDefault[2]};
   int hard = 3;
   Schedule schedule;
+  Variant variant;
+  std::string diagnose;
 
   for (int i = 1; i < argc; i++) {
     std::string option = argv[i];
@@ -141,6 +295,27 @@ int main(int argc, char** argv) {
       std::vector<int> gaps = parse_list(value);
       if (gaps.size() != kNumStages - 1) usage("--egap needs four values");
       for (int s = 0; s < kNumStages - 1; s++) schedule.e_gap[s] = gaps[s];
+    } else if (option == "--guard") {
+      std::string guard = value;
+      if (guard == "anchor") {
+        variant.guard = Variant::Guard::kAnchor;
+      } else if (guard == "mark") {
+        variant.guard = Variant::Guard::kMark;
+      } else if (guard != "none") {
+        usage("--guard takes none, anchor or mark");
+      }
+    } else if (option == "--guard-stages") {
+      variant.guard_stages = unsigned(std::atoi(value));
+    } else if (option == "--mark") {
+      variant.mark_threshold = std::atoi(value);
+    } else if (option == "--anchor-max") {
+      variant.anchor_max = std::atoi(value);
+    } else if (option == "--fresh") {
+      variant.fresh_only = std::atoi(value) != 0;
+    } else if (option == "--subtract") {
+      variant.subtract_input = std::atoi(value) != 0;
+    } else if (option == "--diagnose") {
+      diagnose = value;
     } else {
       usage(("unknown option " + option).c_str());
     }
@@ -151,7 +326,17 @@ int main(int argc, char** argv) {
     usage("--tp, --alpha and --beta take three values");
   }
 
-  Runner runner(lanes, schedule);
+  if (variant.guard != Variant::Guard::kNone && variant.guard_stages == 0) variant.guard_stages = 3;
+
+  Runner runner(lanes, schedule, variant);
+  FILE* diagnosis_file = nullptr;
+  std::unique_ptr<Diagnosis> diagnosis;
+  if (!diagnose.empty()) {
+    diagnosis_file = std::fopen(diagnose.c_str(), "w");
+    if (diagnosis_file == nullptr) usage(("cannot write " + diagnose).c_str());
+    diagnosis = std::make_unique<Diagnosis>(diagnosis_file);
+    runner.model().set_observer(diagnosis.get());
+  }
   for (int s = 0; s < kNumSoft; s++) {
     runner.write(kRegSoft1 + 4 * s, uint32_t(tp[s]) | uint32_t(alpha[s]) << 8 | uint32_t(beta[s]) << 16);
   }
@@ -181,7 +366,9 @@ int main(int argc, char** argv) {
         error_blocks += errors > 0;
         if (errors > max_block_errors) max_block_errors = errors;
         for (int s = 0; s < kNumStages; s++) uncorr[s] += status.uncorr[s];
+        if (diagnosis != nullptr && errors > 0) diagnosis->explain(checked, got, want);
       }
+      if (diagnosis != nullptr) diagnosis->retire(checked);
       checked++;
       runner.statuses().pop_front();
       runner.received().pop_front();
@@ -196,10 +383,12 @@ int main(int argc, char** argv) {
       return 2;
     }
     std::vector<uint8_t> payload(size_t(kBlkRows) * kPayloadCols);
+    std::vector<uint8_t> bits(kBlockBits);
     for (int r = 0; r < kBlkRows; r++) {
       for (int c = 0; c < kBlkCols; c++) {
         int i = r * kBlkCols + c;
         uint8_t bit = (packed[i / 8] >> (7 - i % 8)) & 1;
+        bits[i] = bit;
         if (c < kPayloadCols) {
           payload[size_t(r) * kPayloadCols + c] = bit;
           if (n < blocks) pre_errors += (llr[i] < 0) != (bit == 1);
@@ -207,6 +396,7 @@ int main(int argc, char** argv) {
       }
     }
     sent.push_back(std::move(payload));
+    if (diagnosis != nullptr) diagnosis->sent(n, bits);
     runner.send(llr);
     compare_ready();
   }
@@ -224,6 +414,10 @@ int main(int argc, char** argv) {
               blocks, (long long)blocks * kBlkRows * kPayloadCols, pre_errors, post_errors,
               error_blocks, max_block_errors);
   for (int s = 0; s < kNumStages; s++) std::printf(" uncorr%d=%lld", s + 1, uncorr[s]);
+  if (diagnosis != nullptr) {
+    diagnosis->print_stats();
+    std::fclose(diagnosis_file);
+  }
   std::printf(" seconds=%.1f\n", seconds);
   return 0;
 }

@@ -2,22 +2,28 @@
 """Correction measurements of the reference model on 16QAM AWGN 6-bit LLRs."""
 
 import argparse
+import collections
 import concurrent.futures
 import json
 import os
 import pathlib
+import re
 import shlex
 import subprocess
 import sys
 import time
 
 DESIGN = {"tp": "42,15,15", "alpha": "8,10,12", "beta": "8,10,12", "lsoft": 22, "egap": "7,7,7,2"}
+# The chosen hard-stage guard: anchoring in stage 5, set by rows that R5 found
+# clean or with one correction, on the tiles that C4 wrote before R5 read them.
+ANCHOR = {"guard": "anchor", "guard-stages": 2, "fresh": 1, "anchor-max": 1}
 SCALE = 1.5
 FLUSH = 12
 
 
 class Run:
-    def __init__(self, group, label, ber, blocks, seed, chunks=1, scale=SCALE, **settings):
+    def __init__(self, group, label, ber, blocks, seed, chunks=1, scale=SCALE, diagnose=False,
+                 **settings):
         self.group = group
         self.label = label
         self.ber = ber
@@ -25,8 +31,10 @@ class Run:
         self.seed = seed
         self.chunks = chunks
         self.scale = scale
+        self.diagnose = diagnose
         self.settings = dict(DESIGN, **settings)
         self.results = []
+        self.diagnosis = []
 
 
 def plan(size):
@@ -36,8 +44,24 @@ def plan(size):
         return max(3, int(blocks * size))
 
     runs = [
-        Run("target-1.4e-2", "42/15/15, both hard stages", 1.4e-2, n(10000), 1000, chunks=3),
+        Run("target-1.4e-2", "42/15/15, both hard stages, anchored", 1.4e-2, n(10000), 1000,
+            chunks=3, diagnose=True, **ANCHOR),
+        Run("target-1.4e-2-before", "42/15/15, both hard stages", 1.4e-2, n(10000), 1000,
+            chunks=3, diagnose=True),
     ]
+    # hard-stage guards on the same LLRs at 1.5e-2
+    for label, guard in (("no guard", {}),
+                         ("anchoring, stage 5", {"guard": "anchor", "guard-stages": 2}),
+                         ("anchoring, stages 4 and 5", {"guard": "anchor"}),
+                         ("fresh anchoring, stage 5", {"guard": "anchor", "guard-stages": 2,
+                                                       "fresh": 1}),
+                         ("fresh anchoring, stage 5, at most 1 correction", ANCHOR),
+                         ("fresh anchoring, stages 4 and 5", {"guard": "anchor", "fresh": 1}),
+                         ("bit marking 40, stages 4 and 5", {"guard": "mark", "mark": 40}),
+                         ("bit marking 40, stage 5", {"guard": "mark", "mark": 40,
+                                                     "guard-stages": 2})):
+        runs.append(Run("guard-sweep", label, 1.5e-2, n(1000), 2150, chunks=2,
+                        diagnose=not guard, **guard))
     # the first design point (L_SOFT 24, L_HARD 13, e_s 2) for comparison
     runs.append(Run("target-1.4e-2-first-schedule", "42/15/15, L_SOFT 24, e_s 2", 1.4e-2,
                     n(3000), 4000, chunks=3, lsoft=24, egap="2,2,2,2"))
@@ -45,8 +69,9 @@ def plan(size):
                     n(3000), 4000, chunks=3, alpha="16,16,16"))
     for ber in (1.5e-2, 1.7e-2, 1.9e-2):
         seed = 2000 + int(round(ber * 1e4))
-        runs.append(Run("tp-compare", "42/15/15", ber, n(600), seed, chunks=2))
-        runs.append(Run("tp-compare", "93/93/93", ber, n(600), seed, chunks=2, tp="93,93,93"))
+        runs.append(Run("tp-compare", "42/15/15, anchored", ber, n(1000), seed, chunks=2, **ANCHOR))
+        runs.append(Run("tp-compare", "93/93/93, anchored", ber, n(1000), seed, chunks=2,
+                        tp="93,93,93", **ANCHOR))
     for lsoft in (20, 22, 24, 26):
         for egap in (1, 2, 4):
             runs.append(Run("schedule-sweep", f"L_SOFT {lsoft}, e_s {egap}", 1.5e-2, n(400), 3000,
@@ -62,7 +87,7 @@ def plan(size):
     return runs
 
 
-def chunk_command(args, run, blocks, seed):
+def chunk_command(args, run, blocks, seed, diagnosis=None):
     s = run.settings
     gen = [sys.executable, args.gen, "--blocks", str(blocks), "--flush", str(FLUSH),
            "--ber", repr(run.ber), "--scale", repr(run.scale), "--seed", str(seed), "--stream"]
@@ -70,12 +95,28 @@ def chunk_command(args, run, blocks, seed):
     model = [args.runner, "--blocks", str(blocks), "--flush", str(FLUSH), "--tp", s["tp"],
              "--alpha", s["alpha"], "--beta", s["beta"], "--lsoft", str(s["lsoft"]),
              "--egap", egap]
-    return "set -o pipefail; " + " ".join(map(shlex.quote, gen)) + " 2>/dev/null | " + " ".join(
-        map(shlex.quote, model))
+    for option in ("guard", "guard-stages", "mark", "fresh", "anchor-max", "subtract", "hard"):
+        if option in s:
+            model += ["--" + option, str(s[option])]
+    if diagnosis:
+        model += ["--diagnose", str(diagnosis)]
+    # Runs on the same LLRs share one stream file, written by the first to need it.
+    stream = pathlib.Path(args.out) / f"llr-{run.ber:.2e}-{run.scale}-{seed}-{blocks}.bin"
+    write = (f"[ -s {stream} ] || {{ {' '.join(map(shlex.quote, gen))} 2>/dev/null >{stream}.tmp "
+             f"&& mv {stream}.tmp {stream}; }}")
+    return (f"set -o pipefail; flock {stream}.lock bash -c {shlex.quote(write)} && "
+            + " ".join(map(shlex.quote, model)) + f" <{stream}")
 
 
 # one thread per generator, so that a job is one pipeline of two processes
 SINGLE_THREAD = {name: "1" for name in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS")}
+
+
+def reuse_key(command, runner):
+    """The generator and model arguments of a chunk, however the stream is passed."""
+    generator = command[command.index(sys.executable):command.index("--stream")]
+    model = re.sub(r" <\S+$", "", command[command.rindex(runner):])
+    return generator, model
 
 
 def execute(command):
@@ -98,6 +139,42 @@ def total(run, key):
 
 def ber_text(errors, bits):
     return "0" if errors == 0 else f"{errors / bits:.2e}"
+
+
+# wrong output bits of a diagnosed run, by cause
+def classify(row):
+    if row["flipped_by_miscorr"] == "1":
+        return f"flipped by a hard-stage miscorrection in {row['last']}"
+    if row["stall"] == "1":
+        return "stall: row at R5 and column at C5 both hold 5 or more errors"
+    if row["last"] == "none":
+        return "channel error that no pass changed"
+    return f"left wrong by {row['last']}, not a miscorrection or stall"
+
+
+def diagnosis_table(run):
+    rows = run.diagnosis
+    where = f" at {run.ber:.1e}" if run.ber else ""
+    lines = [f"Residual errors of {run.label}{where}: {len(rows)} bits in "
+             f"{len({(r['chunk'], r['block']) for r in rows})} blocks"]
+    classes = collections.Counter(classify(r) for r in rows)
+    blocks = collections.defaultdict(set)
+    for r in rows:
+        blocks[classify(r)].add((r["chunk"], r["block"]))
+    lines.append(f"  {'class':68} {'bits':>5} {'blocks':>6}")
+    for name, count in classes.most_common():
+        lines.append(f"  {name:68} {count:5d} {len(blocks[name]):6d}")
+    miscorr = collections.Counter(p for r in rows for p in r["miscorr"].split(",") if p != "-")
+    lines.append("  bits whose row or column codeword a hard stage miscorrected, by pass: " +
+                 (", ".join(f"{p} {n}" for p, n in sorted(miscorr.items())) or "none"))
+    if len(rows) <= 40:
+        lines.append("  chunk block row col last wR4 wC4 wR5 wC5 miscorr flipped stall soft_wrong")
+        for r in rows:
+            lines.append("  " + " ".join(str(r[k]) for k in (
+                "chunk", "block", "row", "col", "last", "wR4", "wC4", "wR5", "wC5", "miscorr",
+                "flipped_by_miscorr", "stall", "soft_wrong")))
+    lines.append("")
+    return lines
 
 
 def report(runs, args, elapsed):
@@ -134,6 +211,10 @@ def report(runs, args, elapsed):
                 f"{post:9d} {ber_text(post, bits):>9} {int(total(run, 'error_blocks')):8d} {unc:>30}")
         lines.append("")
 
+    for run in runs:
+        if run.diagnose:
+            lines += diagnosis_table(run)
+
     for target in (r for r in runs if r.group == "target-1.4e-2"):
         post = int(total(target, "post_errors"))
         blocks = int(total(target, "blocks"))
@@ -156,18 +237,37 @@ def report(runs, args, elapsed):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--runner", required=True)
-    parser.add_argument("--gen", required=True)
+    parser.add_argument("--runner")
+    parser.add_argument("--gen")
     parser.add_argument("--jobs", type=int, default=3)
-    parser.add_argument("--out", required=True, help="folder for per-run results")
-    parser.add_argument("--report", required=True)
+    parser.add_argument("--out", help="folder for per-run results and LLR streams")
+    parser.add_argument("--report")
     parser.add_argument("--size", type=float, default=1.0, help="block count factor, 1 for the full runs")
-    parser.add_argument("--only", help="run only this group")
+    parser.add_argument("--only", help="run only these groups, separated by commas")
+    parser.add_argument("--reuse", action="store_true",
+                        help="take the results of identical commands from earlier logs in --out")
+    parser.add_argument("--classify", nargs="+", metavar="FILE",
+                        help="print the residual-error table of cyb_run --diagnose files and stop")
     args = parser.parse_args()
 
+    if args.classify:
+        run = Run("classify", " ".join(args.classify), 0.0, 0, 0)
+        for chunk, name in enumerate(args.classify):
+            lines = pathlib.Path(name).read_text().split("\n")
+            header = lines[0].split()
+            for line in filter(None, lines[1:]):
+                if len(line.split()) != len(header):
+                    print(f"FAIL unparsed diagnosis line in {name}: {line}", file=sys.stderr)
+                    return 1
+                run.diagnosis.append({"chunk": chunk, **dict(zip(header, line.split()))})
+        print("\n".join(diagnosis_table(run)))
+        return 0
+
+    if not (args.runner and args.gen and args.out and args.report):
+        parser.error("--runner, --gen, --out and --report are required")
     runs = plan(args.size)
     if args.only:
-        runs = [r for r in runs if r.group == args.only]
+        runs = [r for r in runs if r.group in args.only.split(",")]
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
 
@@ -178,18 +278,35 @@ def main():
         base = run.blocks // run.chunks
         for c in range(run.chunks):
             blocks = base + (1 if c < run.blocks % run.chunks else 0)
-            tasks.append((run, chunk_command(args, run, blocks, run.seed + c)))
+            diagnosis = None
+            if run.diagnose:
+                diagnosis = out / f"diagnosis-{run.group}-{run.ber:.1e}-{run.seed + c}.txt"
+            tasks.append((run, chunk_command(args, run, blocks, run.seed + c, diagnosis), diagnosis,
+                          c))
     # longest first
     tasks.sort(key=lambda t: -t[0].blocks / t[0].chunks * (4 if "93" in t[0].settings["tp"] else 1))
 
-    log_path = out / f"runs-{args.only or 'all'}.jsonl"
+    earlier = {}
+    if args.reuse:
+        for log in sorted(out.glob("runs-*.jsonl")):
+            for line in filter(None, log.read_text().split("\n")):
+                entry = json.loads(line)
+                earlier[reuse_key(entry["command"], args.runner)] = entry
+    log_path = out / f"runs-{(args.only or 'all').replace(',', '-')}.jsonl"
     log_path.write_text("")
     started = time.time()
     failed = False
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(execute, command): (run, command) for run, command in tasks}
+        def start(command):
+            key = reuse_key(command, args.runner)
+            if key in earlier:
+                return pool.submit(lambda: dict(earlier[key]))
+            return pool.submit(execute, command)
+
+        futures = {start(command): (run, command, diagnosis, chunk)
+                   for run, command, diagnosis, chunk in tasks}
         for future in concurrent.futures.as_completed(futures):
-            run, command = futures[future]
+            run, command, diagnosis, chunk = futures[future]
             try:
                 result = future.result()
             except RuntimeError as error:
@@ -197,6 +314,22 @@ def main():
                 failed = True
                 continue
             run.results.append(result)
+            if diagnosis:
+                lines = diagnosis.read_text().split("\n")
+                header = lines[0].split()
+                if len(header) != 12:
+                    print(f"FAIL unparsed diagnosis header in {diagnosis}", file=sys.stderr)
+                    failed = True
+                for line in filter(None, lines[1:]):
+                    fields = line.split()
+                    if len(fields) != len(header):
+                        print(f"FAIL unparsed diagnosis line in {diagnosis}: {line}", file=sys.stderr)
+                        failed = True
+                        continue
+                    run.diagnosis.append({"chunk": chunk, **dict(zip(header, fields))})
+                if len([r for r in run.diagnosis if r["chunk"] == chunk]) != int(result["post_errors"]):
+                    print(f"FAIL diagnosis of {diagnosis} does not explain every error", file=sys.stderr)
+                    failed = True
             with open(log_path, "a") as log:
                 log.write(json.dumps({"group": run.group, "label": run.label, "ber": run.ber,
                                       "command": command, **result}) + "\n")
