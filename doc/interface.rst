@@ -306,7 +306,8 @@ Hard stages
 Hard stage s (4 or 5) reads, for each codeword of pair P(n), the decisions d
 of B(n-1)[p][i] for p < 216 (zero in a chain-start pair) and of
 B(n)[i][p - 216] for p >= 216. For R4 these are the decisions being copied
-in that tick. It computes the syndrome and applies the decoding rule.
+in that tick. It computes the syndrome, applies the decoding rule and then
+the anchor guard below.
 
 * Zero syndrome: nothing is written.
 * Successful decode: at each position of E, the complement of the bit the
@@ -315,8 +316,54 @@ in that tick. It computes the syndrome and applies the decoding rule.
 * Failed decode: nothing is written and the codeword counts one for the
   stage.
 
-A disabled stage (its bit of ``HARD`` in the profile is 0), a bypassed pair
+A disabled stage (its ``EN`` bit of ``HARD`` in the profile is 0), a bypassed pair
 and an aborted pair write nothing and count nothing.
+
+Anchor guard
+~~~~~~~~~~~~
+
+A hard decode of five or more errors can succeed with a wrong correction,
+and at the last passes nothing is left to undo it. Most such corrections
+flip a bit whose other codeword the same stage has just found clean, so we
+refuse them.
+
+Each hard stage records an anchor bit for every codeword of the pair it
+decodes. The anchor of codeword i of P(n) is set when its syndrome is zero
+or its decode succeeds with exactly one corrected position. It is clear
+otherwise: a failed decode (a failure by this guard included) and a
+successful decode of two to four positions. The second case matters because
+a wrong correction of a codeword with five to seven errors always has two or
+more positions, and anchoring it would protect it from the repair by the
+other dimension. The anchor is clear for every codeword of a pair that the
+stage does not decode (stage disabled, pair bypassed or aborted). The anchors
+are recorded whatever the stage's ``ANCHOR`` bit.
+
+When stage s decodes P(n) and its ``ANCHOR`` bit is set in B(n)'s profile, a
+successful decode of codeword i is a failure instead if E holds a column-part
+position p (p < 216) such that:
+
+* the anchor of codeword p of P(n-1), as recorded by stage s, is set, and
+* floor(i / 12) - floor(p / 12) < G_s, with G_4 = 3 and G_5 = 9.
+
+Such a failure writes nothing and counts one for the stage, like any failed
+decode. In a chain-start pair the column part is forbidden anyway, so the
+guard never applies there.
+
+G_s is O_s - O_(s-1) - 18 - L, where L is the latency of stage s - 1 (L_SOFT
+for stage 3, L_HARD for stage 4). In the tiles with a larger difference the
+column pass of stage s - 1 can still write bit B(n-1)[p][i] after stage s read
+row p, so the anchor tells nothing about the value the bit has now. Without
+this limit the guard refuses the correct repair of a late stage-4
+miscorrection.
+
+For example, stage 5 decodes row 40 of B(n) in P(n) with one error and
+corrects it, so the anchor of codeword 40 of P(n) is set. In P(n+1), column
+17 of B(n) holds five errors and decodes to a four-position E that includes
+position 40, the bit B(n)[40][17], which is correct. The groups give
+1 - 3 = -2, below G_5. With ``ANCHOR5`` set the decode fails, the codeword
+keeps its five errors and the stage counts one. Without the guard the decode
+would write all four positions of E. Had the wrong flip been at row 5 of
+column 130 instead, 10 - 0 = 10 is not below G_5, and the decode would stand.
 
 Two plane writes of different passes never land on one position in one tick,
 except a stage-4 correction and a stage-3 update, which both write the
@@ -384,9 +431,9 @@ Profile, commit and epochs
 --------------------------
 
 The profile is ``tp``, ``alpha`` and ``beta`` for each soft stage, an enable
-for each hard stage, and the bypass. Software writes the shadow registers
-and then COMMIT. A COMMIT copies the shadow set to the active set and
-increments the 16-bit epoch, which wraps.
+and an anchor guard for each hard stage, and the bypass. Software writes the
+shadow registers and then COMMIT. A COMMIT copies the shadow set to the
+active set and increments the 16-bit epoch, which wraps.
 
 A block accepted with its block-start in cycle c takes the active set and
 epoch that ``cyb_ctrl`` holds in cycle c + 1. It therefore includes every
@@ -439,14 +486,14 @@ SCHED        0x008   RO      [7:0] LAT_TICKS, [15:8] FLUSH_BLOCKS               
 SOFT1..3     0x010,  RW      [6:0] TP, [12:8] ALPHA, [20:16] BETA                see below
              0x014,
              0x018
-HARD         0x01C   RW      [0] EN4, [1] EN5                                    0x3
+HARD         0x01C   RW      [0] EN4, [1] EN5, [2] ANCHOR4, [3] ANCHOR5          0xB
 BYPASS       0x020   RW      [0] BYPASS                                          0x0
 COMMIT       0x024   WO      [0] write 1 to commit; reads 0                      0x0
 EPOCH        0x028   RO      [15:0] active epoch                                 0x0
 ACT_SOFT1..3 0x030,  RO      active set, layout of SOFT1..3                      as SOFT1..3
              0x034,
              0x038
-ACT_HARD     0x03C   RO      active set, layout of HARD                          0x3
+ACT_HARD     0x03C   RO      active set, layout of HARD                          0xB
 ACT_BYPASS   0x040   RO      active set, layout of BYPASS                        0x0
 IRQ_STATUS   0x050   W1C     [0] UNCORR, [1] RESYNC                              0x0
 IRQ_ENABLE   0x054   RW      [0] UNCORR, [1] RESYNC                              0x0
