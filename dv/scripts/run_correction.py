@@ -114,6 +114,8 @@ SINGLE_THREAD = {name: "1" for name in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS
 
 def reuse_key(command, runner):
     """The generator and model arguments of a chunk, however the stream is passed."""
+    if runner not in command or sys.executable not in command:
+        return None
     generator = command[command.index(sys.executable):command.index("--stream")]
     model = re.sub(r" <\S+$", "", command[command.rindex(runner):])
     return generator, model
