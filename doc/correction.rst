@@ -86,7 +86,10 @@ Results
 -------
 
 Measured with ``make correction`` (groups ``target-1.4e-2`` and
-``tp-compare``), 42/15/15 and 93/93/93 with the chosen guard:
+``tp-compare``), 42/15/15 and 93/93/93 with the chosen guard. The runs were
+made while the guard was still a run option. The model now takes it from
+HARD, and on a 100-block run at 1.7e-2 both give the same output and counts,
+as ``--hard 3`` gives those of the model before the guard.
 
 ==========================================  ========================  ==========================
 Target                                      Before the guard          With the guard

@@ -71,6 +71,7 @@ constexpr int kNumCounters = 11;
 constexpr int kTpDefault[kNumSoft] = {42, 15, 15};
 constexpr int kAlphaDefault[kNumSoft] = {8, 10, 12};
 constexpr int kBetaDefault[kNumSoft] = {8, 10, 12};
+constexpr uint32_t kHardDefault = 0xB;  // EN4, EN5, ANCHOR5
 
 // Chase pattern order, lane k flips the LRPs set in entry k
 constexpr int kNumPatterns = 93;

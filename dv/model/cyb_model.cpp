@@ -28,7 +28,10 @@ Profile default_profile(int tp_lanes) {
     p.alpha[s] = kAlphaDefault[s];
     p.beta[s] = kBetaDefault[s];
   }
-  for (int h = 0; h < kNumHard; h++) p.hard_en[h] = true;
+  for (int h = 0; h < kNumHard; h++) {
+    p.hard_en[h] = ((kHardDefault >> h) & 1u) != 0;
+    p.anchor[h] = ((kHardDefault >> (kNumHard + h)) & 1u) != 0;
+  }
   p.bypass = false;
   return p;
 }
@@ -186,7 +189,7 @@ void Core::accept(bool chain_start, const Profile& profile, uint16_t epoch) {
   b->chain_next = !chain_start && previous != nullptr && previous->chain_start;
   b->profile = profile;
   b->epoch = epoch;
-  if (variant_.guard == Variant::Guard::kMark) b->mark.assign(kBlkPositions, 0);
+  if (variant_.mark) b->mark.assign(kBlkPositions, 0);
   blocks_[slot] = std::move(b);
   last_slot_ = slot;
 }
@@ -349,8 +352,8 @@ void Core::hard_pass(int stage, int64_t pair, int group, std::vector<PlaneCopy>&
   const int hard = stage - kNumSoft;
   if (newer->profile.bypass || !newer->profile.hard_en[hard]) return;
 
-  const bool guarded =
-      variant_.guard != Variant::Guard::kNone && ((variant_.guard_stages >> hard) & 1u);
+  const bool anchoring = newer->profile.anchor[hard];
+  const bool marking = variant_.mark && ((variant_.mark_stages >> hard) & 1u);
   std::map<int64_t, std::array<uint8_t, kCwHalf>>& anchors = anchors_[hard];
   if (group == 0) {
     anchors[pair].fill(0);
@@ -377,13 +380,14 @@ void Core::hard_pass(int stage, int64_t pair, int group, std::vector<PlaneCopy>&
     }
     HardOut h = hard_decode(dec, newer->chain_start);
     bool refused = false;
-    if (guarded && !h.uncorrectable) {
-      for (int e = 0; e < h.count; e++) {
-        const int p = h.pos[e];
-        if (variant_.guard == Variant::Guard::kAnchor) {
-          refused |= p < kCwHalf && anchored != nullptr && anchored[p] &&
-                     cw / kGroupRows - p / kGroupRows < fresh_limit;
-        } else if (p < kCwHalf) {
+    for (int e = 0; e < h.count && !h.uncorrectable; e++) {
+      const int p = h.pos[e];
+      if (anchoring) {
+        refused |= p < kCwHalf && anchored != nullptr && anchored[p] &&
+                   cw / kGroupRows - p / kGroupRows < fresh_limit;
+      }
+      if (marking) {
+        if (p < kCwHalf) {
           refused |= older->mark[BlockStore::index(p, cw)] != 0;
         } else {
           refused |= (copy != nullptr ? copy->mark[k][p - kCwHalf]
@@ -571,7 +575,8 @@ class Control {
     return uint32_t(p.tp[s]) | uint32_t(p.alpha[s]) << 8 | uint32_t(p.beta[s]) << 16;
   }
   static uint32_t hard_word(const Profile& p) {
-    return uint32_t(p.hard_en[0]) | uint32_t(p.hard_en[1]) << 1;
+    return uint32_t(p.hard_en[0]) | uint32_t(p.hard_en[1]) << 1 | uint32_t(p.anchor[0]) << 2 |
+           uint32_t(p.anchor[1]) << 3;
   }
   bool read(uint32_t addr, uint32_t& value);
 
@@ -745,6 +750,8 @@ void Control::edge(const Status* status, int missing, int misplaced) {
       case kRegHard:
         shadow_.hard_en[0] = (v & 1) != 0;
         shadow_.hard_en[1] = (v & 2) != 0;
+        shadow_.anchor[0] = (v & 4) != 0;
+        shadow_.anchor[1] = (v & 8) != 0;
         break;
       case kRegBypass:
         shadow_.bypass = (v & 1) != 0;

@@ -77,6 +77,7 @@ struct Profile {
   int alpha[kNumSoft];
   int beta[kNumSoft];
   bool hard_en[kNumHard];
+  bool anchor[kNumHard];
   bool bypass;
 };
 
@@ -104,13 +105,12 @@ static_assert(Schedule().flush_blocks() == kFlushBlocks, "FLUSH_BLOCKS");
 // Decoding-rule variants for the correction sweeps. The defaults are the
 // specified rules, and only they describe the design.
 struct Variant {
-  enum class Guard { kNone, kAnchor, kMark };
-  Guard guard = Guard::kNone;
-  unsigned guard_stages = 0;  // bit 0 stage 4, bit 1 stage 5
-  int mark_threshold = 0;     // bit marking: |L + W_R + W_C| at or above this
-  int anchor_max = kBchT;     // anchoring: most corrections that still set an anchor
-  bool fresh_only = false;    // anchoring: only tiles that the previous column pass
-                              // wrote before this stage's row pass read them
+  bool mark = false;          // bit marking in the stages of mark_stages
+  unsigned mark_stages = 3;   // bit 0 stage 4, bit 1 stage 5
+  int mark_threshold = 0;     // |L + W_R + W_C| at or above this
+  int anchor_max = 1;         // most corrections that still set an anchor
+  bool fresh_only = true;     // anchor guard only on tiles that the previous
+                              // column pass wrote before the row pass read them
   bool subtract_input = false;  // extrinsic w = r' - r where C differs
 };
 

@@ -37,8 +37,8 @@ std::vector<int> parse_list(const char* text) {
                "cyb_run: %s\n"
                "usage: cyb_run --blocks N --flush F [--tp 42,15,15] [--alpha 8,10,12]\n"
                "       [--beta 8,10,12] [--hard 3] [--lanes 93] [--lsoft 24] [--egap 2,2,2,2]\n"
-               "       [--guard anchor|mark] [--guard-stages 3] [--mark 40] [--fresh 1]\n"
-               "       [--anchor-max 4] [--subtract 1]\n"
+               "       [--guard mark] [--guard-stages 3] [--mark 40] [--fresh 0] [--anchor-max 4]\n"
+               "       [--subtract 1]\n"
                "       [--diagnose FILE]\n"
                "       < stream from gen_llr.py --stream\n",
                message);
@@ -266,7 +266,7 @@ int main(int argc, char** argv) {
   std::vector<int> tp = {kTpDefault[0], kTpDefault[1], kTpDefault[2]};
   std::vector<int> alpha = {kAlphaDefault[0], kAlphaDefault[1], kAlphaDefault[2]};
   std::vector<int> beta = {kBetaDefault[0], kBetaDefault[1], kBetaDefault[2]};
-  int hard = 3;
+  int hard = int(kHardDefault);
   Schedule schedule;
   Variant variant;
   std::string diagnose;
@@ -297,15 +297,10 @@ int main(int argc, char** argv) {
       for (int s = 0; s < kNumStages - 1; s++) schedule.e_gap[s] = gaps[s];
     } else if (option == "--guard") {
       std::string guard = value;
-      if (guard == "anchor") {
-        variant.guard = Variant::Guard::kAnchor;
-      } else if (guard == "mark") {
-        variant.guard = Variant::Guard::kMark;
-      } else if (guard != "none") {
-        usage("--guard takes none, anchor or mark");
-      }
+      if (guard != "mark" && guard != "none") usage("--guard takes none or mark");
+      variant.mark = guard == "mark";
     } else if (option == "--guard-stages") {
-      variant.guard_stages = unsigned(std::atoi(value));
+      variant.mark_stages = unsigned(std::atoi(value));
     } else if (option == "--mark") {
       variant.mark_threshold = std::atoi(value);
     } else if (option == "--anchor-max") {
@@ -325,8 +320,6 @@ int main(int argc, char** argv) {
   if (tp.size() != kNumSoft || alpha.size() != kNumSoft || beta.size() != kNumSoft) {
     usage("--tp, --alpha and --beta take three values");
   }
-
-  if (variant.guard != Variant::Guard::kNone && variant.guard_stages == 0) variant.guard_stages = 3;
 
   Runner runner(lanes, schedule, variant);
   FILE* diagnosis_file = nullptr;

@@ -14,9 +14,8 @@ import sys
 import time
 
 DESIGN = {"tp": "42,15,15", "alpha": "8,10,12", "beta": "8,10,12", "lsoft": 22, "egap": "7,7,7,2"}
-# The chosen hard-stage guard: anchoring in stage 5, set by rows that R5 found
-# clean or with one correction, on the tiles that C4 wrote before R5 read them.
-ANCHOR = {"guard": "anchor", "guard-stages": 2, "fresh": 1, "anchor-max": 1}
+# HARD without the anchor guard; the runner's default is the register's reset value
+BEFORE = {"hard": 3}
 SCALE = 1.5
 FLUSH = 12
 
@@ -45,23 +44,22 @@ def plan(size):
 
     runs = [
         Run("target-1.4e-2", "42/15/15, both hard stages, anchored", 1.4e-2, n(10000), 1000,
-            chunks=3, diagnose=True, **ANCHOR),
-        Run("target-1.4e-2-before", "42/15/15, both hard stages", 1.4e-2, n(10000), 1000,
             chunks=3, diagnose=True),
+        Run("target-1.4e-2-before", "42/15/15, both hard stages", 1.4e-2, n(10000), 1000,
+            chunks=3, diagnose=True, **BEFORE),
     ]
     # hard-stage guards on the same LLRs at 1.5e-2
-    for label, guard in (("no guard", {}),
-                         ("anchoring, stage 5", {"guard": "anchor", "guard-stages": 2}),
-                         ("anchoring, stages 4 and 5", {"guard": "anchor"}),
-                         ("fresh anchoring, stage 5", {"guard": "anchor", "guard-stages": 2,
-                                                       "fresh": 1}),
-                         ("fresh anchoring, stage 5, at most 1 correction", ANCHOR),
-                         ("fresh anchoring, stages 4 and 5", {"guard": "anchor", "fresh": 1}),
-                         ("bit marking 40, stages 4 and 5", {"guard": "mark", "mark": 40}),
-                         ("bit marking 40, stage 5", {"guard": "mark", "mark": 40,
+    for label, guard in (("no guard", BEFORE),
+                         ("anchoring, stage 5", {"hard": 11, "fresh": 0, "anchor-max": 4}),
+                         ("anchoring, stages 4 and 5", {"hard": 15, "fresh": 0, "anchor-max": 4}),
+                         ("fresh anchoring, stage 5", {"hard": 11, "anchor-max": 4}),
+                         ("fresh anchoring, stage 5, at most 1 correction", {}),
+                         ("fresh anchoring, stages 4 and 5", {"hard": 15, "anchor-max": 4}),
+                         ("bit marking 40, stages 4 and 5", {**BEFORE, "guard": "mark", "mark": 40}),
+                         ("bit marking 40, stage 5", {**BEFORE, "guard": "mark", "mark": 40,
                                                      "guard-stages": 2})):
         runs.append(Run("guard-sweep", label, 1.5e-2, n(1000), 2150, chunks=2,
-                        diagnose=not guard, **guard))
+                        diagnose=guard is BEFORE, **guard))
     # the first design point (L_SOFT 24, L_HARD 13, e_s 2) for comparison
     runs.append(Run("target-1.4e-2-first-schedule", "42/15/15, L_SOFT 24, e_s 2", 1.4e-2,
                     n(3000), 4000, chunks=3, lsoft=24, egap="2,2,2,2"))
@@ -69,9 +67,9 @@ def plan(size):
                     n(3000), 4000, chunks=3, alpha="16,16,16"))
     for ber in (1.5e-2, 1.7e-2, 1.9e-2):
         seed = 2000 + int(round(ber * 1e4))
-        runs.append(Run("tp-compare", "42/15/15, anchored", ber, n(1000), seed, chunks=2, **ANCHOR))
+        runs.append(Run("tp-compare", "42/15/15, anchored", ber, n(1000), seed, chunks=2))
         runs.append(Run("tp-compare", "93/93/93, anchored", ber, n(1000), seed, chunks=2,
-                        tp="93,93,93", **ANCHOR))
+                        tp="93,93,93"))
     for lsoft in (20, 22, 24, 26):
         for egap in (1, 2, 4):
             runs.append(Run("schedule-sweep", f"L_SOFT {lsoft}, e_s {egap}", 1.5e-2, n(400), 3000,
@@ -191,7 +189,8 @@ def report(runs, args, elapsed):
         "signs of the quantized payload LLRs. Post-FEC counts payload bits of the",
         f"measured blocks only; each chunk is a chain from the all-zero block with {FLUSH}",
         f"flush blocks after it. Design settings: tp {DESIGN['tp']}, alpha {DESIGN['alpha']},",
-        f"beta {DESIGN['beta']}, both hard stages, L_SOFT {DESIGN['lsoft']}, L_HARD from the",
+        f"beta {DESIGN['beta']}, HARD 0xB (both hard stages, anchor guard in stage 5),",
+        f"L_SOFT {DESIGN['lsoft']}, L_HARD from the",
         f"model's constants, e_s {DESIGN['egap']}.",
         "",
     ]
