@@ -46,6 +46,7 @@ module cyb_ctrl
   localparam int unsigned SOFT_ALPHA_LSB = 8;
   localparam int unsigned SOFT_BETA_LSB = 16;
   localparam int unsigned HARD_EN_LSB = 0;
+  localparam int unsigned HARD_ANCHOR_LSB = 2;
   localparam int unsigned BYPASS_BIT = 0;
   localparam int unsigned CAPS_FIELD_W = 8;
   localparam int unsigned CAPS_TP_LANES_LSB = 0;
@@ -261,6 +262,7 @@ module cyb_ctrl
         sel_hard = 1'b1;
         reg_writable = 1'b1;
         read_word[HARD_EN_LSB+:NUM_HARD] = shadow_q.hard_en;
+        read_word[HARD_ANCHOR_LSB+:NUM_HARD] = shadow_q.anchor;
       end
       REG_BYPASS: begin
         sel_bypass = 1'b1;
@@ -275,7 +277,10 @@ module cyb_ctrl
       REG_ACT_SOFT1: read_word = soft_word(active_q.soft_stage[0]);
       REG_ACT_SOFT2: read_word = soft_word(active_q.soft_stage[1]);
       REG_ACT_SOFT3: read_word = soft_word(active_q.soft_stage[2]);
-      REG_ACT_HARD: read_word[HARD_EN_LSB+:NUM_HARD] = active_q.hard_en;
+      REG_ACT_HARD: begin
+        read_word[HARD_EN_LSB+:NUM_HARD] = active_q.hard_en;
+        read_word[HARD_ANCHOR_LSB+:NUM_HARD] = active_q.anchor;
+      end
       REG_ACT_BYPASS: read_word[BYPASS_BIT] = active_q.bypass;
       REG_IRQ_STATUS: begin
         sel_irq_status = 1'b1;
@@ -351,7 +356,10 @@ module cyb_ctrl
         shadow_d.soft_stage[s].beta = write_value[SOFT_BETA_LSB+:BETA_W];
       end
     end
-    if (write_hard) shadow_d.hard_en = write_value[HARD_EN_LSB+:NUM_HARD];
+    if (write_hard) begin
+      shadow_d.hard_en = write_value[HARD_EN_LSB+:NUM_HARD];
+      shadow_d.anchor  = write_value[HARD_ANCHOR_LSB+:NUM_HARD];
+    end
     if (write_bypass) shadow_d.bypass = write_value[BYPASS_BIT];
   end
 

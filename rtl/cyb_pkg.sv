@@ -140,6 +140,7 @@ package cyb_pkg;
   typedef struct packed {
     soft_cfg_t [NUM_SOFT-1:0] soft_stage;
     logic [NUM_HARD-1:0]      hard_en;
+    logic [NUM_HARD-1:0]      anchor;
     logic                     bypass;
   } profile_t;
 
@@ -263,6 +264,7 @@ package cyb_pkg;
       p.soft_stage[s].beta  = BETA_DEFAULT[s];
     end
     p.hard_en = '1;
+    p.anchor  = '1;
     p.bypass  = 1'b0;
     return p;
   endfunction

@@ -74,7 +74,7 @@ module tb_cyb_ctrl;
     bit [2:0][6:0] tp;
     bit [2:0][4:0] alpha;
     bit [2:0][4:0] beta;
-    bit [1:0] hard;
+    bit [3:0] hard;
     bit bypass;
   } model_profile_t;
 
@@ -107,7 +107,7 @@ module tb_cyb_ctrl;
     p.beta[0] = 5'd8;
     p.beta[1] = 5'd10;
     p.beta[2] = 5'd12;
-    p.hard = 2'b11;
+    p.hard = 4'hF;
     p.bypass = 1'b0;
     return p;
   endfunction
@@ -137,7 +137,8 @@ module tb_cyb_ctrl;
       port.soft_stage[s].alpha = p.alpha[s];
       port.soft_stage[s].beta = p.beta[s];
     end
-    port.hard_en = p.hard;
+    port.hard_en = p.hard[1:0];
+    port.anchor  = p.hard[3:2];
     port.bypass  = p.bypass;
     return port;
   endfunction
@@ -171,11 +172,11 @@ module tb_cyb_ctrl;
       if (addr == addr_soft(s)) return soft_word(m_shadow, s);
       if (addr == addr_act_soft(s)) return soft_word(m_active, s);
     end
-    if (addr == ADDR_HARD) return {30'b0, m_shadow.hard};
+    if (addr == ADDR_HARD) return {28'b0, m_shadow.hard};
     if (addr == ADDR_BYPASS) return {31'b0, m_shadow.bypass};
     if (addr == ADDR_COMMIT) return '0;
     if (addr == ADDR_EPOCH) return {16'b0, m_epoch};
-    if (addr == ADDR_ACT_HARD) return {30'b0, m_active.hard};
+    if (addr == ADDR_ACT_HARD) return {28'b0, m_active.hard};
     if (addr == ADDR_ACT_BYPASS) return {31'b0, m_active.bypass};
     if (addr == ADDR_IRQ_STATUS) return {30'b0, m_irq_status};
     if (addr == ADDR_IRQ_ENABLE) return {30'b0, m_irq_enable};
@@ -270,7 +271,7 @@ module tb_cyb_ctrl;
             n_shadow.beta[s] = merged[20:16];
           end
         end
-        if (s_addr == ADDR_HARD) n_shadow.hard = merged[1:0];
+        if (s_addr == ADDR_HARD) n_shadow.hard = merged[3:0];
         if (s_addr == ADDR_BYPASS) n_shadow.bypass = merged[0];
         if (s_addr == ADDR_COMMIT && bits[0]) begin
           n_active = m_shadow;
@@ -451,7 +452,7 @@ module tb_cyb_ctrl;
     for (int s = 0; s < 3; s++) begin
       if (addr == addr_soft(s) || addr == addr_act_soft(s)) return soft_word(p, s);
     end
-    if (addr == ADDR_HARD || addr == ADDR_ACT_HARD) return 32'h3;
+    if (addr == ADDR_HARD || addr == ADDR_ACT_HARD) return 32'hF;
     if (addr == ADDR_IRQ_CFG) return 32'h1;
     return '0;
   endfunction
@@ -522,7 +523,7 @@ module tb_cyb_ctrl;
         SOFT_FIELDS,
         SOFT_FIELDS,
         SOFT_FIELDS,
-        32'h3,
+        32'hF,
         32'h1,
         32'h3,
         IRQ_CFG_FIELDS
@@ -652,6 +653,7 @@ module tb_cyb_ctrl;
       expected = (old & ~mask) | (value & mask);
       if (i < 3) expected &= SOFT_FIELDS;
       else if (rw_list[i] == ADDR_IRQ_CFG) expected &= IRQ_CFG_FIELDS;
+      else if (rw_list[i] == ADDR_HARD) expected &= 32'hF;
       else expected &= (rw_list[i] == ADDR_BYPASS) ? 32'h1 : 32'h3;
       bench.expect_read(rw_list[i], expected);
     end
@@ -693,7 +695,7 @@ module tb_cyb_ctrl;
       want.beta[s] = 5'(bench.random32());
       bench.write_ok(addr_soft(s), soft_word(want, s));
     end
-    want.hard   = 2'b01;
+    want.hard   = 4'b0001;
     want.bypass = 1'b1;
     bench.write_ok(ADDR_HARD, 32'h1);
     bench.write_ok(ADDR_BYPASS, 32'h1);
