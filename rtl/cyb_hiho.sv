@@ -5,7 +5,9 @@
 // complement of the bit we read, never a whole tile, so a correction that
 // another pass lands after our read is never undone. The lane already fails
 // a correction in a known-zero position; a disabled stage, a bypassed or an
-// invalid pair writes nothing and counts nothing.
+// invalid pair writes nothing and counts nothing. We also keep an anchor bit
+// per codeword of the previous pair, and with the anchor guard on, a
+// correction in the column part whose row codeword we found clean fails.
 
 `include "cyb_assert.svh"
 
@@ -100,25 +102,44 @@ module cyb_hiho
 
   // Guard and flip mask
 
+  typedef logic [CW_HALF-1:0] pair_bits_t;
+
+  group_bits_t                   match;
   group_bits_t                   flip_d;
+  logic        [CW_PER_TICK-1:0] decoded;
+  logic        [CW_PER_TICK-1:0] guard_hit;
   logic        [CW_PER_TICK-1:0] uncorr_d;
+  logic        [CW_PER_TICK-1:0] anchor_d;
   logic                          active_out;
+  logic                          guard_on;
+  pair_bits_t                    anchor_prev_q;
 
   assign active_out = active_q[DELAY-1];
+  assign guard_on   = ctl_q[DELAY-1].desc.profile.anchor[STAGE];
 
   // The lane leaves its unused entries zero, and they can sit at any index of
   // loc, so we compare all four entries instead of the first count. Zero is
   // no position's locator.
   always_comb begin
     for (int u = 0; u < CW_PER_TICK; u++) begin
-      uncorr_d[u] = active_out && !result[u].ok;
       for (int p = 0; p < CW_LEN; p++) begin
-        flip_d[u][p] = 1'b0;
+        match[u][p] = 1'b0;
         for (int e = 0; e < BCH_T; e++) begin
-          if (result[u].loc[e] == LOCATOR[p]) flip_d[u][p] = 1'b1;
+          if (result[u].loc[e] == LOCATOR[p]) match[u][p] = 1'b1;
         end
-        flip_d[u][p] = flip_d[u][p] && active_out && result[u].ok;
       end
+    end
+  end
+
+  // Column position p of codeword i is bit i of row p of the older block,
+  // whose row codeword is codeword p of the previous pair.
+  always_comb begin
+    for (int u = 0; u < CW_PER_TICK; u++) begin
+      decoded[u] = active_out && result[u].ok;
+      guard_hit[u] = guard_on && |(match[u][CW_HALF-1:0] & anchor_prev_q);
+      anchor_d[u] = decoded[u] && !guard_hit[u];
+      uncorr_d[u] = active_out && !anchor_d[u];
+      flip_d[u] = anchor_d[u] ? match[u] : '0;
     end
   end
 
@@ -138,6 +159,33 @@ module cyb_hiho
     flip_val_o <= ~dec_q[DELAY-1];
   end
 
+  // Anchors of the pair in decoding and of the previous one
+  //
+  // Group 17 of a pair leaves the guard in the tick before group 0 of the
+  // next pair enters it, so the whole previous pair is in place when the
+  // guard first needs it. A stage that sat idle before its first pair sees
+  // no anchor at all.
+
+  localparam int unsigned LastGroup = NUM_GROUPS - 1;
+
+  logic [LastGroup-1:0][CW_PER_TICK-1:0] anchor_fill_q;
+  logic                                  last_group;
+
+  assign last_group = ctl_q[DELAY-1].valid && (ctl_q[DELAY-1].group == LastGroup);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      anchor_fill_q <= '0;
+      anchor_prev_q <= '0;
+    end else if (ctl_q[DELAY-1].valid) begin
+      if (last_group) begin
+        anchor_prev_q <= {anchor_d, anchor_fill_q};
+      end else begin
+        anchor_fill_q[ctl_q[DELAY-1].group] <= anchor_d;
+      end
+    end
+  end
+
   // Assertions
 
   for (genvar u = 0; u < CW_PER_TICK; u++) begin : g_check
@@ -147,5 +195,6 @@ module cyb_hiho
 
   `CYB_ASSERT(a_quiet_when_inactive, !ctl_o.valid |-> (flip_o == '0 && uncorr_o == '0), clk_i,
               rst_ni)
+  `CYB_COVER(c_guard_refused, |(decoded & guard_hit), clk_i, rst_ni)
 
 endmodule

@@ -7,6 +7,9 @@
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <fstream>
+#include <map>
+#include <sstream>
 #include <functional>
 #include <memory>
 #include <random>
@@ -42,6 +45,8 @@ struct Group {
   bool valid = true;
   bool desc_valid = true;
   int hard_en = 3;
+  int anchor = 0;   // ANCHOR4 in bit 0, ANCHOR5 in bit 1
+  int index = -1;   // group within its pair; -1 takes one from the background
   bool bypass = false;
   bool chain_start = false;
   bool reset_before = false;  // pulse the reset before this group
@@ -239,6 +244,7 @@ struct Tally {
   long groups = 0;
   long passive = 0;
   long failed = 0;
+  long guarded = 0;
   long ok[cyb::kBchT + 1] = {};
   long chain = 0;
 };
@@ -249,6 +255,7 @@ struct Flight {
   bool dropped = false;  // lost to a reset; outputs must be idle
   bool active = false;
   std::array<cyb::HardOut, kWords> want{};
+  long guarded = 0;
   Tally* tally = nullptr;
 };
 
@@ -295,6 +302,7 @@ class HihoBench {
       if (f.active) {
         for (int u = 0; u < kWords; u++) f.want[u] = cyb::hard_decode(g.dec[u].data(), g.chain_start);
       }
+      apply_anchors(g, f);
       tally.groups++;
       check_unchanged("input change before the edge");
       edge();
@@ -313,6 +321,31 @@ class HihoBench {
     for (int i = 0; i < latency_; i++) groups.push_back(idle_group(rng));
     run(groups, idle, rng);
   }
+
+  // The anchor guard as the specification states it. Anchors of a pair are
+  // recorded per valid group by its index and become the previous pair's
+  // after group 17, which matches the stage's order of decoding.
+  void apply_anchors(const Group& g, Flight& f) {
+    if (!g.valid) return;
+    int index = group_index(g);
+    bool guard = f.active && ((g.anchor >> stage_) & 1);
+    for (int u = 0; u < kWords; u++) {
+      cyb::HardOut& h = f.want[u];
+      if (guard && !h.uncorrectable) {
+        for (int i = 0; i < h.count; i++) {
+          if (h.pos[i] < kHalf && anchor_prev_[h.pos[i]]) {
+            h = cyb::HardOut{true, 0, {-1, -1, -1, -1}};
+            f.guarded++;
+            break;
+          }
+        }
+      }
+      anchor_fill_[index * kWords + u] = f.active && !h.uncorrectable;
+    }
+    if (index == cyb::kNumGroups - 1) anchor_prev_ = anchor_fill_;
+  }
+
+  bool anchor_of_previous(int codeword) const { return anchor_prev_[codeword]; }
 
   Group idle_group(Rng& rng) {
     Group g;
@@ -333,6 +366,10 @@ class HihoBench {
   }
 
  private:
+  static int group_index(const Group& g) {
+    return g.index >= 0 ? g.index : int(g.background[0] % cyb::kNumGroups);
+  }
+
   Flight dropped_entry() {
     Flight f;
     f.dropped = true;
@@ -349,6 +386,8 @@ class HihoBench {
     dut_->valid_i = g.valid;
     dut_->desc_valid_i = g.desc_valid;
     dut_->hard_en_i = uint8_t(g.hard_en & 3);
+    dut_->anchor_i = uint8_t(g.anchor & 3);
+    dut_->group_i = uint8_t(group_index(g));
     dut_->bypass_i = g.bypass;
     dut_->chain_start_i = g.chain_start;
     uint32_t* words = dut_->dec_i.data();
@@ -412,6 +451,8 @@ class HihoBench {
     dut_->rst_ni = 1;
     dut_->eval();
     snapshot();
+    anchor_fill_.fill(false);
+    anchor_prev_.fill(false);
     flight_.clear();
     for (int i = 0; i < latency_ - 1; i++) flight_.push_back(dropped_entry());
   }
@@ -461,6 +502,7 @@ class HihoBench {
     }
 
     Tally& tally = *f.tally;
+    tally.guarded += f.guarded;
     for (int u = 0; u < kWords; u++) {
       std::vector<int> want_flips;
       bool want_uncorr = false;
@@ -516,6 +558,8 @@ class HihoBench {
   long edges_ = 0;
   long mismatches_ = 0;
   std::deque<Flight> flight_;
+  std::array<bool, kHalf> anchor_fill_{};
+  std::array<bool, kHalf> anchor_prev_{};
   std::array<uint32_t, kMaxCtlWords> shot_ctl_{};
   std::array<uint32_t, (kWords * kLen + 31) / 32> shot_flip_{};
   std::array<uint32_t, (kWords * kLen + 31) / 32> shot_val_{};
@@ -828,6 +872,151 @@ std::vector<Group> case_hold(CaseContext& c) {
   return groups;
 }
 
+// Anchor guard
+
+std::string anchor_file;
+
+// One pair of 216 codewords in decoding order, with its own ANCHOR bits
+std::vector<Group> pair_groups(CaseContext& c, const std::vector<Word>& words, int anchor) {
+  std::vector<Group> groups;
+  for (int index = 0; index < cyb::kNumGroups; index++) {
+    Group g = enabled_group(c, false);
+    g.index = index;
+    g.anchor = anchor;
+    for (int u = 0; u < kWords; u++) g.dec[u] = words[index * kWords + u];
+    groups.push_back(g);
+  }
+  return groups;
+}
+
+struct PairOutcome {
+  std::vector<cyb::HardOut> decode;
+  std::vector<bool> anchors;
+  int uncorr = 0;
+};
+
+// The rule of the specification, pair by pair, for the directed case's own
+// expectations
+PairOutcome decode_pair(const std::vector<Word>& words, const std::vector<bool>& previous,
+                        bool guard) {
+  PairOutcome out;
+  for (const Word& w : words) {
+    cyb::HardOut h = cyb::hard_decode(w.data(), false);
+    if (guard && !h.uncorrectable) {
+      for (int i = 0; i < h.count; i++) {
+        if (h.pos[i] < kHalf && previous[h.pos[i]]) h = cyb::HardOut{true, 0, {-1, -1, -1, -1}};
+      }
+    }
+    out.anchors.push_back(!h.uncorrectable);
+    out.uncorr += h.uncorrectable;
+    out.decode.push_back(h);
+  }
+  return out;
+}
+
+std::string flips_text(const cyb::HardOut& h) {
+  if (h.uncorrectable) return "fails";
+  std::string text = "flips";
+  for (int i = 0; i < h.count; i++) text += " " + std::to_string(h.pos[i]);
+  return text;
+}
+
+// Two pairs from the case file, decoded with ANCHOR clear and then set. The
+// file's expectations are checked against the rule above, and the design
+// against the bench's own copy of the rule.
+std::vector<Group> case_anchor(CaseContext& c) {
+  std::vector<Word> previous(kHalf, Word{});
+  std::vector<Word> current(kHalf, Word{});
+  std::map<std::string, std::string> expect;
+  std::ifstream file(anchor_file);
+  if (!file) {
+    c.problems.push_back("cannot read the case file '" + anchor_file + "'");
+    return {};
+  }
+  std::string line;
+  while (std::getline(file, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream in(line);
+    std::string head, which, what;
+    in >> head;
+    if (head == "previous" || head == "current") {
+      int codeword = -1;
+      in >> codeword >> what;
+      if (codeword < 0 || codeword >= kHalf || what != "errors") {
+        c.problems.push_back("unparsed line '" + line + "'");
+        continue;
+      }
+      Word& w = (head == "previous" ? previous : current)[codeword];
+      for (int position; in >> position;) w[position] ^= 1;
+    } else if (head == "expect") {
+      in >> which >> what;
+      std::string rest;
+      std::getline(in, rest);
+      expect[which + " " + what] = rest.empty() ? "" : rest.substr(1);
+    } else {
+      c.problems.push_back("unparsed line '" + line + "'");
+    }
+  }
+
+  std::vector<bool> none(kHalf, false);
+  PairOutcome first = decode_pair(previous, none, false);
+  std::map<std::string, std::string> got;
+  for (int i = 0; i < kHalf; i++) {
+    if (!first.decode[i].uncorrectable && first.decode[i].count == 0) continue;
+    got["previous " + std::to_string(i)] = flips_text(first.decode[i]);
+  }
+  got["previous uncorr"] = std::to_string(first.uncorr);
+  for (bool guard : {false, true}) {
+    std::string mode = guard ? "set" : "clear";
+    PairOutcome second = decode_pair(current, first.anchors, guard);
+    for (int i = 0; i < kHalf; i++) {
+      if (!second.decode[i].uncorrectable && second.decode[i].count == 0) continue;
+      got[mode + " " + std::to_string(i)] = flips_text(second.decode[i]);
+    }
+    got[mode + " uncorr"] = std::to_string(second.uncorr);
+    if (guard) {
+      std::string cleared;
+      for (int i = 0; i < kHalf; i++) {
+        if (!second.anchors[i]) cleared += (cleared.empty() ? "" : " ") + std::to_string(i);
+      }
+      got["set anchors_clear"] = cleared;
+    }
+  }
+  for (const auto& [key, value] : expect) {
+    if (got[key] != value) {
+      c.problems.push_back("expected '" + key + " " + value + "', the rule gives '" + got[key] + "'");
+    }
+  }
+
+  int anchor = 1 << c.bench.stage();
+  std::vector<Group> groups;
+  for (int mode : {0, anchor}) {
+    for (const auto& words : {previous, current}) {
+      std::vector<Group> pair = pair_groups(c, words, mode);
+      groups.insert(groups.end(), pair.begin(), pair.end());
+    }
+  }
+  return groups;
+}
+
+// Pairs in decoding order with mostly correctable codewords, some of five
+// or six errors, and ANCHOR set or clear per pair
+std::vector<Group> case_anchor_random(CaseContext& c) {
+  static const int kWeights[] = {0, 0, 1, 2, 3, 4, 5, 5, 6};
+  std::vector<Group> groups;
+  for (int pair = 0; pair < 8; pair++) {
+    std::vector<Word> words;
+    for (int i = 0; i < kHalf; i++) words.push_back(error_word(c, false, kWeights[pick(c.rng, 9)]));
+    int anchor = pick(c.rng, 4) == 0 ? 0 : pick(c.rng, 4);
+    std::vector<Group> next = pair_groups(c, words, anchor | (1 << c.bench.stage()));
+    if (anchor == 0) {
+      for (auto& g : next) g.anchor = 0;
+    }
+    groups.insert(groups.end(), next.begin(), next.end());
+  }
+  return groups;
+}
+
 struct Case {
   const char* name;
   std::function<std::vector<Group>(CaseContext&)> make;
@@ -850,6 +1039,8 @@ const std::vector<Case>& cases() {
       {"mixed", case_mixed, false},
       {"reset", case_reset, false},
       {"hold", case_hold, false},
+      {"anchor", case_anchor, false},
+      {"anchor_random", case_anchor_random, false},
   };
   return list;
 }
@@ -877,14 +1068,17 @@ bool covered(const Case& k, const Tally& t, std::string& why) {
   if (name == "mixed" || name == "reset" || name == "hold") {
     if (active == 0 || t.passive == 0) why += " not mixed";
   }
+  if (name == "anchor" || name == "anchor_random") {
+    if (t.guarded == 0) why += " no correction refused by the guard";
+  }
   return why.empty();
 }
 
 void print_tally(const char* name, const Tally& t) {
-  std::printf("%s: %ld groups; corrections of 0..4: %ld %ld %ld %ld %ld; failures %ld; "
-              "chain-start %ld; passive %ld\n",
-              name, t.groups, t.ok[0], t.ok[1], t.ok[2], t.ok[3], t.ok[4], t.failed, t.chain,
-              t.passive);
+  std::printf("%s: %ld groups; corrections of 0..4: %ld %ld %ld %ld %ld; failures %ld "
+              "(guard %ld); chain-start %ld; passive %ld\n",
+              name, t.groups, t.ok[0], t.ok[1], t.ok[2], t.ok[3], t.ok[4], t.failed, t.guarded,
+              t.chain, t.passive);
 }
 
 }  // namespace
@@ -898,6 +1092,7 @@ int main(int argc, char** argv) {
     if (arg == "--case") only = argv[++i];
     else if (arg == "--name") name = argv[++i];
     else if (arg == "--seed") seed = std::strtoull(argv[++i], nullptr, 0);
+    else if (arg == "--anchor-file") anchor_file = argv[++i];
   }
 
   std::unique_ptr<VerilatedContext> context(new VerilatedContext);

@@ -11,6 +11,8 @@ module tb_hiho
     input  logic                          valid_i,
     input  logic                          desc_valid_i,
     input  logic [          NUM_HARD-1:0] hard_en_i,
+    input  logic [          NUM_HARD-1:0] anchor_i,
+    input  logic [                   4:0] group_i,
     input  logic                          bypass_i,
     input  logic                          chain_start_i,
     input  logic [CW_PER_TICK*CW_LEN-1:0] dec_i,
@@ -35,10 +37,11 @@ module tb_hiho
   always_comb begin
     ctl_in                      = ctl_t'(ctl_bits_i);
     ctl_in.valid                = valid_i;
-    ctl_in.group                = ctl_in.group % NUM_GROUPS;
+    ctl_in.group                = group_i;
     ctl_in.desc.valid           = desc_valid_i;
     ctl_in.desc.aborted         = 1'b0;
     ctl_in.desc.profile.hard_en = hard_en_i;
+    ctl_in.desc.profile.anchor  = anchor_i;
     ctl_in.desc.profile.bypass  = bypass_i;
     ctl_in.desc.chain_start     = chain_start_i;
   end

@@ -10,7 +10,8 @@ HIHO_RTL = $(addprefix $(RTL_DIR)/,cyb_pkg.sv cyb_pattern_pkg.sv cyb_clock_gate.
 	cyb_synd432.sv cyb_bch_lane.sv cyb_hiho.sv)
 
 HIHO_CASES := random degrees all_zero zero_syndrome edge_positions shortened \
-	low_degree_mismatch chain_forbidden disabled bypass invalid mixed reset hold
+	low_degree_mismatch chain_forbidden disabled bypass invalid mixed reset hold anchor \
+	anchor_random
 HIHO_TESTS := $(addprefix hiho_,$(HIHO_CASES)) hiho_stage1
 HIHO_SEED := 1
 HIHO_SEED_STAGE1 := 2
@@ -46,7 +47,10 @@ hiho_make_sim = mkdir -p $(HIHO_BUILD) && flock $(HIHO_BUILD)/stage$(1).lock \
 	$(MAKE) --no-print-directory $(HIHO_BUILD)/stage$(1)/Vtb_hiho
 
 # A build error, a crash or a failed assertion also reads as a failure.
+HIHO_ANCHOR_CASE := $(abspath dv/tests/cases/hiho_anchor_guard.txt)
+
 hiho_run = cd $(HIHO_BUILD)/stage$(1) && ./Vtb_hiho --case $(2) --name $(3) --seed $(4) \
+	--anchor-file $(HIHO_ANCHOR_CASE) \
 	+verilator+rand+reset+2 +verilator+seed+$(4) >$(3).log 2>&1; \
 	status=$$?; cat $(3).log; \
 	if [[ $$status -ne 0 ]] && ! grep -qx "FAIL $(3)" $(3).log; then echo "FAIL $(3)"; fi; \
