@@ -35,14 +35,10 @@ module cyb_window_store
 
   typedef logic [WIDTH-1:0] tile_t;
 
-  localparam int unsigned NumTiles = NUM_BUFS * NUM_BANKS * NUM_ADDRS;
-
-  tile_t mem_q[NumTiles];
-
-  function automatic int unsigned tile_index(input logic [BUF_W-1:0] buffer,
-                                             input int unsigned bank, input addr_t addr);
-    return (int'(buffer) * NUM_BANKS + bank) * NUM_ADDRS + int'(addr);
-  endfunction
+  // Indexed by buffer, bank and address apart, so that an address beyond the
+  // bank's last tile never reaches the next bank and each bank's decoder
+  // covers its own NUM_ADDRS words only.
+  tile_t mem_q[NUM_BUFS][NUM_BANKS][NUM_ADDRS];
 
   // A port that meets earlier ports on its tile writes their merge as well,
   // because its write is the one that lands. The loops stay rolled in the
@@ -56,7 +52,7 @@ module cyb_window_store
       bank = slot % NUM_BANKS;
       if (wr_en_i[port][bank]) begin
         tile_t next;
-        next = mem_q[tile_index(wr_buf_i[port], bank, wr_addr_i[port][bank])];
+        next = mem_q[wr_buf_i[port]][bank][wr_addr_i[port][bank]];
         /*verilator unroll_disable*/
         for (int unsigned other = 0; other <= port; other++) begin
           if (wr_en_i[other][bank] && (wr_buf_i[other] == wr_buf_i[port])
@@ -65,7 +61,7 @@ module cyb_window_store
                 | (wr_data_i[other][bank] & wr_mask_i[other][bank]);
           end
         end
-        mem_q[tile_index(wr_buf_i[port], bank, wr_addr_i[port][bank])] <= next;
+        mem_q[wr_buf_i[port]][bank][wr_addr_i[port][bank]] <= next;
       end
     end
   end
@@ -73,7 +69,7 @@ module cyb_window_store
   always_comb begin
     for (int unsigned port = 0; port < NUM_READS; port++) begin
       for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
-        rd_data_o[port][bank] = mem_q[tile_index(rd_buf_i[port], bank, rd_addr_i[port][bank])];
+        rd_data_o[port][bank] = mem_q[rd_buf_i[port]][bank][rd_addr_i[port][bank]];
       end
     end
   end
