@@ -6,8 +6,10 @@
 // another pass lands after our read is never undone. The lane already fails
 // a correction in a known-zero position; a disabled stage, a bypassed or an
 // invalid pair writes nothing and counts nothing. We also keep an anchor bit
-// per codeword of the previous pair, and with the anchor guard on, a
-// correction in the column part whose row codeword we found clean fails.
+// per codeword of the previous pair, set where we found it clean or fixed one
+// bit. With the anchor guard on, a correction in the column part whose row
+// codeword is anchored fails, in the tiles that the previous stage's column
+// pass had written before we read them.
 
 `include "cyb_assert.svh"
 
@@ -27,6 +29,13 @@ module cyb_hiho
 );
 
   localparam int unsigned DELAY = D_HARD_SYND + D_LANE;
+
+  // Group distance below which the previous stage's column write landed
+  // before our row read (G_4 = 3, G_5 = 9)
+  localparam int unsigned STAGE_INDEX = NUM_SOFT + STAGE;
+  localparam int unsigned PREV_LATENCY = (STAGE == 0) ? L_SOFT : L_HARD;
+  localparam int GUARD_GROUPS = int'(O_STAGE[STAGE_INDEX]) - int'(O_STAGE[STAGE_INDEX-1])
+                                - int'(SLOT_TICKS) - int'(PREV_LATENCY);
 
   typedef logic [CW_PER_TICK-1:0][CW_LEN-1:0] group_bits_t;
 
@@ -103,19 +112,31 @@ module cyb_hiho
   // Guard and flip mask
 
   typedef logic [CW_HALF-1:0] pair_bits_t;
+  typedef logic [$clog2(NUM_GROUPS)-1:0] group_t;
 
   group_bits_t                   match;
   group_bits_t                   flip_d;
   logic        [CW_PER_TICK-1:0] decoded;
   logic        [CW_PER_TICK-1:0] guard_hit;
+  logic        [CW_PER_TICK-1:0] accepted;
   logic        [CW_PER_TICK-1:0] uncorr_d;
   logic        [CW_PER_TICK-1:0] anchor_d;
   logic                          active_out;
   logic                          guard_on;
+  group_t                        group_out;
+  pair_bits_t                    fresh;
   pair_bits_t                    anchor_prev_q;
 
   assign active_out = active_q[DELAY-1];
   assign guard_on   = ctl_q[DELAY-1].desc.profile.anchor[STAGE];
+  assign group_out  = ctl_q[DELAY-1].group;
+
+  // Column positions p with floor(i / 12) - floor(p / 12) < G_s
+  always_comb begin
+    for (int p = 0; p < CW_HALF; p++) begin
+      fresh[p] = int'(group_out) - p / int'(GROUP_ROWS) < GUARD_GROUPS;
+    end
+  end
 
   // The lane leaves its unused entries zero, and they can sit at any index of
   // loc, so we compare all four entries instead of the first count. Zero is
@@ -136,10 +157,11 @@ module cyb_hiho
   always_comb begin
     for (int u = 0; u < CW_PER_TICK; u++) begin
       decoded[u] = active_out && result[u].ok;
-      guard_hit[u] = guard_on && |(match[u][CW_HALF-1:0] & anchor_prev_q);
-      anchor_d[u] = decoded[u] && !guard_hit[u];
-      uncorr_d[u] = active_out && !anchor_d[u];
-      flip_d[u] = anchor_d[u] ? match[u] : '0;
+      guard_hit[u] = guard_on && |(match[u][CW_HALF-1:0] & anchor_prev_q & fresh);
+      accepted[u] = decoded[u] && !guard_hit[u];
+      uncorr_d[u] = active_out && !accepted[u];
+      flip_d[u] = accepted[u] ? match[u] : '0;
+      anchor_d[u] = accepted[u] && (result[u].count <= 3'd1);
     end
   end
 

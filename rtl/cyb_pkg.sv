@@ -264,7 +264,7 @@ package cyb_pkg;
       p.soft_stage[s].beta  = BETA_DEFAULT[s];
     end
     p.hard_en = '1;
-    p.anchor  = '1;
+    p.anchor  = NUM_HARD'(2'b10);
     p.bypass  = 1'b0;
     return p;
   endfunction

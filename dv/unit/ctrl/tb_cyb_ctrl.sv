@@ -107,7 +107,7 @@ module tb_cyb_ctrl;
     p.beta[0] = 5'd8;
     p.beta[1] = 5'd10;
     p.beta[2] = 5'd12;
-    p.hard = 4'hF;
+    p.hard = 4'hB;
     p.bypass = 1'b0;
     return p;
   endfunction
@@ -452,7 +452,7 @@ module tb_cyb_ctrl;
     for (int s = 0; s < 3; s++) begin
       if (addr == addr_soft(s) || addr == addr_act_soft(s)) return soft_word(p, s);
     end
-    if (addr == ADDR_HARD || addr == ADDR_ACT_HARD) return 32'hF;
+    if (addr == ADDR_HARD || addr == ADDR_ACT_HARD) return 32'hB;
     if (addr == ADDR_IRQ_CFG) return 32'h1;
     return '0;
   endfunction

@@ -57,6 +57,28 @@ struct Group {
 
 int pick(Rng& rng, int n) { return int(rng() % uint64_t(n)); }
 
+// G_s of the anchor guard: O_s - O_(s-1) - 18 - the latency of stage s - 1
+int guard_groups(int hard_stage) {
+  int s = cyb::kNumSoft + hard_stage;
+  int previous_latency = hard_stage == 0 ? cyb::kLSoft : cyb::kLHard;
+  return cyb::kOffset[s] - cyb::kOffset[s - 1] - cyb::kSlotTicks - previous_latency;
+}
+
+// The anchor rule of the specification for one decoded codeword i: refuse a
+// correction on an anchored, fresh column position, and return the anchor
+bool anchor_rule(cyb::HardOut& h, int codeword, const bool* previous, bool guard, int groups) {
+  if (guard && !h.uncorrectable) {
+    for (int e = 0; e < h.count; e++) {
+      int p = h.pos[e];
+      if (p < kHalf && previous[p] && codeword / kWords - p / kWords < groups) {
+        h = cyb::HardOut{true, 0, {-1, -1, -1, -1}};
+        break;
+      }
+    }
+  }
+  return !h.uncorrectable && h.count <= 1;
+}
+
 bool chance(Rng& rng, int percent) { return pick(rng, 100) < percent; }
 
 std::vector<int> random_positions(Rng& rng, int weight, int low = 0, int high = kLen) {
@@ -331,16 +353,11 @@ class HihoBench {
     bool guard = f.active && ((g.anchor >> stage_) & 1);
     for (int u = 0; u < kWords; u++) {
       cyb::HardOut& h = f.want[u];
-      if (guard && !h.uncorrectable) {
-        for (int i = 0; i < h.count; i++) {
-          if (h.pos[i] < kHalf && anchor_prev_[h.pos[i]]) {
-            h = cyb::HardOut{true, 0, {-1, -1, -1, -1}};
-            f.guarded++;
-            break;
-          }
-        }
-      }
-      anchor_fill_[index * kWords + u] = f.active && !h.uncorrectable;
+      bool before = h.uncorrectable;
+      bool anchor = anchor_rule(h, index * kWords + u, anchor_prev_.data(), guard,
+                                guard_groups(stage_));
+      if (f.active && h.uncorrectable && !before) f.guarded++;
+      anchor_fill_[index * kWords + u] = f.active && anchor;
     }
     if (index == cyb::kNumGroups - 1) anchor_prev_ = anchor_fill_;
   }
@@ -897,22 +914,19 @@ struct PairOutcome {
 
 // The rule of the specification, pair by pair, for the directed case's own
 // expectations
-PairOutcome decode_pair(const std::vector<Word>& words, const std::vector<bool>& previous,
-                        bool guard) {
+PairOutcome decode_pair(const std::vector<Word>& words, const std::array<bool, kHalf>& previous,
+                        bool guard, int stage) {
   PairOutcome out;
-  for (const Word& w : words) {
-    cyb::HardOut h = cyb::hard_decode(w.data(), false);
-    if (guard && !h.uncorrectable) {
-      for (int i = 0; i < h.count; i++) {
-        if (h.pos[i] < kHalf && previous[h.pos[i]]) h = cyb::HardOut{true, 0, {-1, -1, -1, -1}};
-      }
-    }
-    out.anchors.push_back(!h.uncorrectable);
+  for (int i = 0; i < kHalf; i++) {
+    cyb::HardOut h = cyb::hard_decode(words[i].data(), false);
+    out.anchors.push_back(anchor_rule(h, i, previous.data(), guard, guard_groups(stage)));
     out.uncorr += h.uncorrectable;
     out.decode.push_back(h);
   }
   return out;
 }
+
+std::string mode_of_stage(int stage) { return "stage" + std::to_string(4 + stage) + "_set"; }
 
 std::string flips_text(const cyb::HardOut& h) {
   if (h.uncorrectable) return "fails";
@@ -949,17 +963,22 @@ std::vector<Group> case_anchor(CaseContext& c) {
       Word& w = (head == "previous" ? previous : current)[codeword];
       for (int position; in >> position;) w[position] ^= 1;
     } else if (head == "expect") {
-      in >> which >> what;
+      in >> which;
+      if (which != "anchors_clear") in >> what;
       std::string rest;
       std::getline(in, rest);
-      expect[which + " " + what] = rest.empty() ? "" : rest.substr(1);
+      std::string key = which == "anchors_clear" ? which : which + " " + what;
+      expect[key] = rest.empty() ? "" : rest.substr(1);
     } else {
       c.problems.push_back("unparsed line '" + line + "'");
     }
   }
 
-  std::vector<bool> none(kHalf, false);
-  PairOutcome first = decode_pair(previous, none, false);
+  int stage = c.bench.stage();
+  std::array<bool, kHalf> none{};
+  std::array<bool, kHalf> anchored{};
+  PairOutcome first = decode_pair(previous, none, false, stage);
+  for (int i = 0; i < kHalf; i++) anchored[i] = first.anchors[i];
   std::map<std::string, std::string> got;
   for (int i = 0; i < kHalf; i++) {
     if (!first.decode[i].uncorrectable && first.decode[i].count == 0) continue;
@@ -967,8 +986,8 @@ std::vector<Group> case_anchor(CaseContext& c) {
   }
   got["previous uncorr"] = std::to_string(first.uncorr);
   for (bool guard : {false, true}) {
-    std::string mode = guard ? "set" : "clear";
-    PairOutcome second = decode_pair(current, first.anchors, guard);
+    std::string mode = guard ? "stage" + std::to_string(4 + stage) + "_set" : "clear";
+    PairOutcome second = decode_pair(current, anchored, guard, stage);
     for (int i = 0; i < kHalf; i++) {
       if (!second.decode[i].uncorrectable && second.decode[i].count == 0) continue;
       got[mode + " " + std::to_string(i)] = flips_text(second.decode[i]);
@@ -979,10 +998,12 @@ std::vector<Group> case_anchor(CaseContext& c) {
       for (int i = 0; i < kHalf; i++) {
         if (!second.anchors[i]) cleared += (cleared.empty() ? "" : " ") + std::to_string(i);
       }
-      got["set anchors_clear"] = cleared;
+      got["anchors_clear"] = cleared;
     }
   }
   for (const auto& [key, value] : expect) {
+    bool other_stage = key.rfind("stage", 0) == 0 && key.rfind(mode_of_stage(stage), 0) != 0;
+    if (other_stage) continue;
     if (got[key] != value) {
       c.problems.push_back("expected '" + key + " " + value + "', the rule gives '" + got[key] + "'");
     }
@@ -1068,7 +1089,7 @@ bool covered(const Case& k, const Tally& t, std::string& why) {
   if (name == "mixed" || name == "reset" || name == "hold") {
     if (active == 0 || t.passive == 0) why += " not mixed";
   }
-  if (name == "anchor" || name == "anchor_random") {
+  if (name == "anchor_random") {
     if (t.guarded == 0) why += " no correction refused by the guard";
   }
   return why.empty();
