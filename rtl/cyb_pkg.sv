@@ -256,6 +256,10 @@ package cyb_pkg;
   localparam alpha_t ALPHA_DEFAULT[NUM_SOFT] = '{alpha_t'(8), alpha_t'(10), alpha_t'(12)};
   localparam beta_t BETA_DEFAULT[NUM_SOFT] = '{beta_t'(8), beta_t'(10), beta_t'(12)};
 
+  // The anchor guard of stage 4 blocks repairs of R4's own miscorrections, so
+  // only stage 5 has it on at reset.
+  localparam logic [NUM_HARD-1:0] ANCHOR_DEFAULT = 2'b10;
+
   function automatic profile_t profile_default(input int unsigned lanes);
     profile_t p;
     for (int unsigned s = 0; s < NUM_SOFT; s++) begin
@@ -264,7 +268,7 @@ package cyb_pkg;
       p.soft_stage[s].beta  = BETA_DEFAULT[s];
     end
     p.hard_en = '1;
-    p.anchor  = NUM_HARD'(2'b10);
+    p.anchor  = ANCHOR_DEFAULT;
     p.bypass  = 1'b0;
     return p;
   endfunction
