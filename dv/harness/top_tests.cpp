@@ -292,12 +292,22 @@ void test_tp_step(const TestRun& run) {
     plan[sent.back()->id] = uniform_profile(run, tp);
   }
   set_profile_now(*bench, plan[sent.front()->id]);
+  const uint16_t first_epoch = bench->epoch_register();
   commit_ahead(*bench, plan);
   for (const TxBlockPtr& block : sent) bench->send(block);
   bench->send_flush();
   bench->finish();
   check_delivered(*bench, sent);
   check_full_rate(*bench);
+
+  // each block carries the epoch of its own commit, so block i ran at steps[i]
+  std::string stepped;
+  for (size_t i = 0; i < bench->rx().size(); i++) {
+    require(bench->rx()[i].status.epoch == uint16_t(first_epoch + i),
+            "block " + std::to_string(i) + " did not decode under its own commit");
+    stepped += " " + std::to_string(steps[i]);
+  }
+  note("tp per block:%s", stepped.c_str());
   report_stream(*bench, "tp stepping");
 }
 
