@@ -43,20 +43,20 @@ HARNESS_TESTS := \
 	top_counters top_counter_latch top_counter_clear_race top_irq \
 	top_apb_reset_mid_traffic top_apb_first_cycle top_registers
 
-# long set, reduced size
-HARNESS_LONG_TP4 := top_commit_1000 top_counters_long
-HARNESS_LONG_TESTS := $(HARNESS_LONG_TP4)
+# Full-size cases (TP_LANES = 93), outside CI. The full-size build runs with
+# one job to bound its memory.
+HARNESS_FULL_TP93 := top_full_max top_tp_step top_llr_saturated top_commit_random
+HARNESS_FULL_TESTS := $(addsuffix _tp93,$(HARNESS_FULL_TP93))
+HARNESS_JOBS_93 ?= 1
 
-# Full-size cases (TP_LANES = 93). Verilating the top at full size needs more
-# than 4.5 GB in one Verilator process even with harness.vlt, so they are not
-# part of test-long; test-full-size runs them where memory allows.
-HARNESS_LONG_TP93 := top_full_max top_tp_step top_commit_random top_commit_1000
-HARNESS_FULL_TESTS := $(addsuffix _tp93,$(HARNESS_LONG_TP93))
+# long set, reduced size and full size
+HARNESS_LONG_TP4 := top_commit_1000 top_counters_long
+HARNESS_LONG_TESTS := $(HARNESS_LONG_TP4) top_commit_1000_tp93
 
 TESTS += $(HARNESS_TESTS)
 
-.PHONY: harness-build harness-test harness-self test-long test-full-size
-.PHONY: $(HARNESS_TESTS) $(HARNESS_LONG_TESTS) $(HARNESS_FULL_TESTS)
+.PHONY: harness-build harness-build-tp93 harness-test harness-self test-long test-full-size
+.PHONY: $(HARNESS_TESTS) $(HARNESS_LONG_TP4) $(HARNESS_FULL_TESTS) top_commit_1000_tp93
 
 # One Verilated build per TP_LANES. Assertions are on and the initial state
 # is random when a test asks for it (two-state, seeded). harness.vlt names the
@@ -69,7 +69,8 @@ $(HARNESS_BUILD)/tp%/verilated.stamp: $(HARNESS_RTL) $(HARNESS_SRC)/harness.vlt 
     $(HARNESS_SRC)/harness.mk | $(HARNESS_MODEL_LIB)
 	@mkdir -p $(@D)
 	@echo "building the harness at TP_LANES = $* (log $(@D)/build.log)"
-	@$(HARNESS_VERILATOR) --cc --exe --build -j $(HARNESS_JOBS) --top-module cyb_sdfec \
+	@$(HARNESS_VERILATOR) --cc --exe --build -j $(or $(HARNESS_JOBS_$*),$(HARNESS_JOBS)) \
+	  --top-module cyb_sdfec \
 	  -GTP_LANES=$* --assert --x-assign unique --x-initial unique \
 	  --hierarchical --hierarchical-threads 1 -MAKEFLAGS "$(HARNESS_OPT)" \
 	  -Wno-fatal -Wno-lint -Wno-style -Mdir $(@D)/obj -o $(abspath $(@D))/Vcyb_sdfec_top \
@@ -83,11 +84,12 @@ $(HARNESS_BUILD)/tp%/verilated.stamp: $(HARNESS_RTL) $(HARNESS_SRC)/harness.vlt 
 $(HARNESS_BUILD)/tp%/Vcyb_sdfec_top: $(HARNESS_BUILD)/tp%/verilated.stamp $(HARNESS_SRCS) \
     $(HARNESS_HDRS) $(HARNESS_MODEL_LIB)
 	@rm -f $@
-	@$(MAKE) --no-print-directory -C $(@D)/obj -f Vcyb_sdfec.mk -j $(HARNESS_JOBS) \
+	@$(MAKE) --no-print-directory -C $(@D)/obj -f Vcyb_sdfec.mk -j $(or $(HARNESS_JOBS_$*),$(HARNESS_JOBS)) \
 	  $(HARNESS_OPT) >>$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 	@test -x $@ || { echo "no harness executable after the build"; exit 1; }
 
 harness-build: $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top
+harness-build-tp93: $(HARNESS_BUILD)/tp93/Vcyb_sdfec_top
 
 # each test is a target that prints "PASS <name>" or "FAIL <name>"
 $(HARNESS_TESTS): %: $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top
@@ -96,7 +98,7 @@ $(HARNESS_TESTS): %: $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top
 top_commit_1000 top_counters_long: %: $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top
 	@$< +test=$@ +seed=$(HARNESS_SEED)
 
-$(addsuffix _tp93,$(HARNESS_LONG_TP93)): %_tp93: $(HARNESS_BUILD)/tp93/Vcyb_sdfec_top
+$(HARNESS_FULL_TESTS) top_commit_1000_tp93: %_tp93: $(HARNESS_BUILD)/tp93/Vcyb_sdfec_top
 	@$< +test=$* +name=$@ +seed=$(HARNESS_SEED)
 
 harness-test:
@@ -120,8 +122,13 @@ harness-long-%:
 	@$(RUN_CHECK) --expect --timeout $(HARNESS_LONG_TIMEOUT) test-long $* -- \
 	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $*
 
+# The full-size binary is built first, in a check of its own, so that its
+# build time and a failed build show apart from the runs.
 test-full-size:
 	@rm -rf $(CHECK_DIR)/test-full-size
+	-@CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(HARNESS_LONG_TIMEOUT) test-full-size \
+	  harness-build-tp93 -- $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
+	  harness-build-tp93
 	-@CHECK_KEEP_GOING=1 $(MAKE) --no-print-directory -k -f $(firstword $(MAKEFILE_LIST)) \
 	  $(addprefix harness-full-,$(HARNESS_FULL_TESTS))
 	@$(RUN_CHECK) --sum test-full-size
