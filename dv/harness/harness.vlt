@@ -1,7 +1,12 @@
 `verilator_config
 
-// The harness Verilates the soft-stage datapath units once each and links
-// them into the top, because Verilating the whole top in one pass needs more
-// than 9 GB.
+// The soft-stage units and their per-codeword slices repeat with the same
+// parameters (36 codeword slices, three of each unit), so the harness
+// Verilates each of them once as a block of its own and links the copies into
+// the top. The BCH lane is one through its own metacomment. Verilating the
+// top in one pass needed more than 9 GB at TP_LANES = 4.
 hier_block -module "cyb_lrp"
+hier_block -module "cyb_lrp_codeword"
+hier_block -module "cyb_bch"
 hier_block -module "cyb_select"
+hier_block -module "cyb_select_codeword"
