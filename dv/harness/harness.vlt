@@ -1,12 +1,9 @@
 `verilator_config
 
-// The soft-stage units and their per-codeword slices repeat with the same
-// parameters (36 codeword slices, three of each unit), so the harness
-// Verilates each of them once as a block of its own and links the copies into
-// the top. The BCH lane is one through its own metacomment. Verilating the
-// top in one pass needed more than 9 GB at TP_LANES = 4.
+// The LRP front end and its codeword slice are Verilated once each as blocks
+// of their own and linked into the top, and so is the BCH lane through its own
+// metacomment. We list no module with parameters (cyb_bch, cyb_select,
+// cyb_select_codeword): the simulator builds such a block apart and then
+// inlines every instance anyway, so listing one only adds build time.
 hier_block -module "cyb_lrp"
 hier_block -module "cyb_lrp_codeword"
-hier_block -module "cyb_bch"
-hier_block -module "cyb_select"
-hier_block -module "cyb_select_codeword"
