@@ -1,7 +1,9 @@
 `verilator_config
 
-// The harness Verilates the soft-stage datapath units once each and links
-// them into the top, because Verilating the whole top in one pass needs more
-// than 9 GB.
+// The LRP front end and its codeword slice are Verilated once each as blocks
+// of their own and linked into the top, and so is the BCH lane through its own
+// metacomment. We list no module with parameters (cyb_bch, cyb_select,
+// cyb_select_codeword): the simulator builds such a block apart and then
+// inlines every instance anyway, so listing one only adds build time.
 hier_block -module "cyb_lrp"
-hier_block -module "cyb_select"
+hier_block -module "cyb_lrp_codeword"
