@@ -511,7 +511,8 @@ void Bench::push_profile(const cyb::Profile& profile, bool commit) {
     apb_.write(kRegSoft1 + 4u * uint32_t(s),
                soft_word(profile.tp[s], profile.alpha[s], profile.beta[s]));
   }
-  apb_.write(kRegHard, uint32_t(profile.hard_en[0]) | (uint32_t(profile.hard_en[1]) << 1));
+  apb_.write(kRegHard, uint32_t(profile.hard_en[0]) | (uint32_t(profile.hard_en[1]) << 1) |
+                          (uint32_t(profile.anchor[0]) << 2) | (uint32_t(profile.anchor[1]) << 3));
   apb_.write(kRegBypass, profile.bypass ? 1u : 0u);
   if (commit) apb_.write(kRegCommit, 1);
 }

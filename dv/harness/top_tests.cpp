@@ -64,6 +64,8 @@ cyb::Profile random_profile(const TestRun& run, Rng& rng, double bypass_chance) 
   }
   profile.hard_en[0] = rng.chance(0.7);
   profile.hard_en[1] = rng.chance(0.7);
+  profile.anchor[0] = rng.chance(0.5);
+  profile.anchor[1] = rng.chance(0.5);
   profile.bypass = rng.chance(bypass_chance);
   return profile;
 }
@@ -537,19 +539,28 @@ void test_resync_flags_irq(const TestRun& run) {
 
 // profile switches mid-stream
 
-void toggle_test(const TestRun& run, bool bypass) {
-  auto bench = make_bench(run);
+enum class Toggle { kBypass, kHard, kAnchor };
+
+// The anchor case runs at a channel error rate at which codewords with five
+// or more errors reach the hard stages.
+void toggle_test(const TestRun& run, Toggle what) {
+  BenchOptions options;
+  if (what == Toggle::kAnchor) options.ber = 2.2e-2;
+  auto bench = make_bench(run, options);
   const int pattern[] = {0, 1, 1, 0, 1, 0, 0, 3, 2, 1, 0, 3};
   std::map<uint64_t, cyb::Profile> plan;
   std::vector<TxBlockPtr> sent;
   for (int value : pattern) {
     sent.push_back(bench->make_block());
     cyb::Profile profile = default_profile(run);
-    if (bypass) {
+    if (what == Toggle::kBypass) {
       profile.bypass = value & 1;
-    } else {
+    } else if (what == Toggle::kHard) {
       profile.hard_en[0] = value & 1;
       profile.hard_en[1] = (value >> 1) & 1;
+    } else {
+      profile.anchor[0] = value & 1;
+      profile.anchor[1] = (value >> 1) & 1;
     }
     plan[sent.back()->id] = profile;
   }
@@ -563,8 +574,9 @@ void toggle_test(const TestRun& run, bool bypass) {
   report_stream(*bench, bypass ? "bypass toggling" : "hard stages toggling");
 }
 
-void test_bypass_toggle(const TestRun& run) { toggle_test(run, true); }
-void test_hard_toggle(const TestRun& run) { toggle_test(run, false); }
+void test_bypass_toggle(const TestRun& run) { toggle_test(run, Toggle::kBypass); }
+void test_hard_toggle(const TestRun& run) { toggle_test(run, Toggle::kHard); }
+void test_anchor_toggle(const TestRun& run) { toggle_test(run, Toggle::kAnchor); }
 
 // block-start errors
 
@@ -1159,7 +1171,7 @@ void apb_reset_test(const TestRun& run, bool first_cycle) {
   } else {
     bench->run_until([&] { return bench->last_out().pready; }, 16, "pready after reset");
     require(bench->read_reg(kRegEpoch) == 0, "EPOCH not 0 after APB reset");
-    require(bench->read_reg(kRegHard) == 3 && bench->read_reg(kRegBypass) == 0 &&
+    require(bench->read_reg(kRegHard) == 0xB && bench->read_reg(kRegBypass) == 0 &&
                 bench->read_reg(kRegIrqEnable) == 0,
             "registers not at their reset values");
     const cyb::Profile reset_profile = default_profile(run);
@@ -1207,14 +1219,14 @@ void test_registers(const TestRun& run) {
       {kRegSoft1, soft_word(reset_profile.tp[0], 8, 8)},
       {kRegSoft1 + 4, soft_word(reset_profile.tp[1], 10, 10)},
       {kRegSoft1 + 8, soft_word(reset_profile.tp[2], 12, 12)},
-      {kRegHard, 3},
+      {kRegHard, 0xB},
       {kRegBypass, 0},
       {kRegCommit, 0},
       {kRegEpoch, 0},
       {kRegActSoft1, soft_word(reset_profile.tp[0], 8, 8)},
       {kRegActSoft1 + 4, soft_word(reset_profile.tp[1], 10, 10)},
       {kRegActSoft1 + 8, soft_word(reset_profile.tp[2], 12, 12)},
-      {kRegActHard, 3},
+      {kRegActHard, 0xB},
       {kRegActBypass, 0},
       {kRegIrqStatus, 0},
       {kRegIrqEnable, 0},
@@ -1275,7 +1287,7 @@ void test_registers(const TestRun& run) {
     require(bench->read_reg(soft) == (value & 0x001F1F7Fu), "SOFT readback");
     value = rng.next32();
     require(!bench->write_reg(kRegHard, value), "HARD write failed");
-    require(bench->read_reg(kRegHard) == (value & 3), "HARD readback");
+    require(bench->read_reg(kRegHard) == (value & 0xF), "HARD readback");
     require(!bench->write_reg(kRegBypass, value), "BYPASS write failed");
     require(bench->read_reg(kRegBypass) == (value & 1), "BYPASS readback");
     require(!bench->write_reg(kRegIrqEnable, value), "IRQ_ENABLE write failed");
@@ -1350,6 +1362,7 @@ const std::vector<TestCase>& test_cases() {
       {"top_rst_first_cycle", false, test_rst_first_cycle},
       {"top_resync_flags_irq", false, test_resync_flags_irq},
       {"top_bypass_toggle", false, test_bypass_toggle},
+      {"top_anchor_toggle", false, test_anchor_toggle},
       {"top_hard_toggle", false, test_hard_toggle},
       {"top_sync_misplaced", false, test_sync_misplaced},
       {"top_sync_missing", false, test_sync_missing},
