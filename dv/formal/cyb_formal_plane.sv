@@ -1,5 +1,7 @@
 // Hard plane write budget on the real plane, driven by the real sequencers
 
+`include "cyb_assert.svh"
+
 module cyb_formal_plane
   import cyb_pkg::*;
   import cyb_window_pkg::*;
@@ -14,7 +16,7 @@ module cyb_formal_plane
     input logic col_en5_i
 );
 
-  localparam int unsigned NumReaders = 6;
+  localparam int unsigned NumReaders = 8;
   localparam int unsigned Turn = RING_DEPTH * SLOT_TICKS;
   localparam int unsigned TicksW = $clog2(Turn + 1);
   localparam tile_bit_t TileOnes = '1;
@@ -55,7 +57,9 @@ module cyb_formal_plane
       O_STAGE[2] + L_SOFT + 1,
       O_STAGE[3] + L_HARD,
       O_STAGE[4] + L_HARD,
-      LAT_TICKS
+      LAT_TICKS,
+      O_STAGE[3],
+      O_STAGE[4]
   };
   localparam int unsigned Base = 0;
   localparam int unsigned CopySource = 1;
@@ -63,6 +67,8 @@ module cyb_formal_plane
   localparam int unsigned Flip4Source = 3;
   localparam int unsigned Flip5Source = 4;
   localparam int unsigned EgressSource = 5;
+  localparam int unsigned Read4Source = 6;
+  localparam int unsigned Read5Source = 7;
 
   logic   [NumReaders-1:0] valid;
   group_t [NumReaders-1:0] group;
@@ -116,7 +122,10 @@ module cyb_formal_plane
     end
   end
 
-  // hard stage write-backs, flipping every position of their group
+  // hard stage write-backs, flipping every position of their group, and the
+  // reads of C4, stage 5 and the egress
+  ctl_t read4_ctl;
+  ctl_t read5_ctl;
   ctl_t egress_ctl;
   ctl_t wb4_ctl;
   ctl_t wb5_ctl;
@@ -126,6 +135,14 @@ module cyb_formal_plane
   logic wb5_col_en;
 
   always_comb begin
+    read4_ctl           = '0;
+    read4_ctl.valid     = valid[Read4Source];
+    read4_ctl.group     = group[Read4Source];
+    read4_ctl.desc.tag  = tag[Read4Source];
+    read5_ctl           = '0;
+    read5_ctl.valid     = valid[Read5Source];
+    read5_ctl.group     = group[Read5Source];
+    read5_ctl.desc.tag  = tag[Read5Source];
     egress_ctl          = '0;
     egress_ctl.valid    = valid[EgressSource];
     egress_ctl.group    = group[EgressSource];
@@ -157,9 +174,9 @@ module cyb_formal_plane
       .copy_i        (copy),
       .update_i      (update),
       .live_i        ('0),
-      .ctl4_i        ('0),
+      .ctl4_i        (read4_ctl),
       .dec_col4_o    (dec_col4),
-      .ctl5_i        ('0),
+      .ctl5_i        (read5_ctl),
       .rd_ctl5_o     (rd_ctl5),
       .dec5_o        (dec5),
       .wb4_ctl_i     (wb4_ctl),
@@ -194,6 +211,7 @@ module cyb_formal_plane
     end
   end
 
+`ifndef CYB_CHECK_READS
   cyb_tile_writes_check #(
       .NUM_WRITES       (NumPorts),
       .BUF_W            (HARD_BUF_W),
@@ -207,6 +225,45 @@ module cyb_formal_plane
       .wr_tag_i (u_plane.wr_tag),
       .wr_addr_i(u_plane.wr_addr)
   );
+`endif
+
+  // The copy and the stage-3 update land a tick after the values they carry
+  // were decided, so a read of their tile in the landing tick would miss
+  // them. Only C4 may meet them, and it takes them through its bypass. The
+  // check counts a write before the tile ownership check, like the budget.
+  localparam int unsigned NumReads = 4;
+
+  logic [ NumReads-1:0] read_valid;
+  logic [NUM_BANKS-1:0] late_read;
+
+  assign read_valid = {egress_ctl.valid, read5_ctl.valid, read5_ctl.valid, read4_ctl.valid};
+
+  always_comb begin
+    late_read = '0;
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int unsigned read = 1; read < NumReads; read++) begin
+        for (int unsigned port = 0; port < 2; port++) begin
+          if (read_valid[read] && plane_en[port][bank]
+              && (u_plane.wr_buf[port] == u_plane.rd_buf[read])
+              && (u_plane.wr_addr[port][bank] == u_plane.rd_addr[read][bank])) begin
+            late_read[bank] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+`ifdef FORMAL
+`ifdef CYB_CHECK_READS
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      PlaneReadsMissLandingWrites : assert (late_read == '0);
+    end
+  end
+`endif
+`else
+  `CYB_ASSERT(PlaneReadsMissLandingWrites, late_read == '0, clk_i, rst_ni)
+`endif
 
 `ifdef FORMAL
   // Lemmas for the induction: the sequencers against the reference and the
@@ -283,6 +340,20 @@ module cyb_formal_plane
     if (rst_ni) begin
       LemmaStarts :
       assert (int'(starts_q) == ((starts_expected < HARD_BUFS) ? starts_expected : HARD_BUFS));
+      LemmaAllocFromReset :
+      assert ((int'(starts_q) == HARD_BUFS) || (int'(u_plane.alloc_q) == int'(starts_q)));
+    end
+  end
+
+  // Until five blocks have been copied since the reset, every other tag
+  // still points at buffer 0.
+  for (genvar tag_index = 0; tag_index < RING_DEPTH; tag_index++) begin : g_reset_lemma
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        LemmaBufferFromReset :
+        assert ((int'(starts_q) == HARD_BUFS) || (int'(tag_t'(latest - tag_t'(tag_index)))
+            < int'(starts_q)) || (u_plane.map_q[tag_index] == '0));
+      end
     end
   end
 

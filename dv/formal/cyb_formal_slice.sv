@@ -1,5 +1,7 @@
 // Write budget of a soft window slice, driven by the real sequencers
 
+`include "cyb_assert.svh"
+
 module cyb_formal_slice
   import cyb_pkg::*;
   import cyb_window_pkg::*;
@@ -15,7 +17,8 @@ module cyb_formal_slice
     input logic row_en_i
 );
 
-  localparam int unsigned NumReaders = 5;
+  // Slice 4 has two more sequencers, for the plane ports
+  localparam int unsigned NumReaders = (STAGE == NUM_SOFT) ? 7 : 5;
   localparam int unsigned Turn = RING_DEPTH * SLOT_TICKS;
   localparam int unsigned TicksW = $clog2(Turn + 1);
   localparam int unsigned PrevStage = (STAGE > 0) ? STAGE - 1 : 0;
@@ -51,18 +54,22 @@ module cyb_formal_slice
   // counted from 0, so slice 1 is STAGE 0. Each source gets its control word
   // from a cyb_sched whose offset is the tick it acts.
   // sequencers: stage 1 as the reference, then one per source
-  localparam int unsigned Offset[NumReaders] = '{
+  localparam int unsigned Offset[7] = '{
       0,
       O_STAGE[PrevStage] + 1,
       O_STAGE[PrevStage] + L_SOFT,
       O_STAGE[STAGE] + L_SOFT,
-      O_STAGE[STAGE]
+      O_STAGE[STAGE],
+      O_STAGE[STAGE] + 1,
+      O_STAGE[PrevStage] + L_SOFT + 1
   };
   localparam int unsigned Base = 0;
   localparam int unsigned ForwardSource = 1;
   localparam int unsigned PrevSource = 2;
   localparam int unsigned OwnSource = 3;
   localparam int unsigned ReadSource = 4;
+  localparam int unsigned CopySource = 5;
+  localparam int unsigned UpdateSource = 6;
 
   logic   [NumReaders-1:0] valid;
   group_t [NumReaders-1:0] group;
@@ -273,6 +280,43 @@ module cyb_formal_slice
         .copy_o          (plane_copy),
         .update_o        (plane_update)
     );
+
+    // The plane proof drives the copy and the update from sequencers at
+    // these offsets and marks every tile that R4 has copied as updated. Here
+    // we check that slice 4 keeps to that, so the two proofs chain.
+    logic                 copy_ok;
+    logic                 update_ok;
+    logic [NUM_BANKS-1:0] update_tile_ok;
+    logic                 update_older;
+
+    assign update_older = int'(ticks_q) >= Offset[UpdateSource] + SLOT_TICKS;
+    assign copy_ok = (plane_copy.valid == valid[CopySource]) && (!plane_copy.valid
+        || ((plane_copy.tag == tag[CopySource]) && (plane_copy.group == group[CopySource])));
+    assign update_ok = !plane_update.valid || (valid[UpdateSource] && update_older
+        && (plane_update.tag == tag_prev(tag[UpdateSource]))
+        && (plane_update.group == group[UpdateSource]));
+
+    always_comb begin
+      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+        update_tile_ok[bank] = (plane_update.mask[bank] == '0) || (int'(bank_addr(
+            plane_update.group, 1'b1, bank
+        )) <= int'(plane_update.group) + UPDATE_SPAN);
+      end
+    end
+
+`ifdef FORMAL
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        CopyOnSchedule : assert (copy_ok);
+        UpdateOnSchedule : assert (update_ok);
+        UpdateOnCopiedTiles : assert (update_tile_ok == '1);
+      end
+    end
+`else
+    `CYB_ASSERT(CopyOnSchedule, copy_ok, clk_i, rst_ni)
+    `CYB_ASSERT(UpdateOnSchedule, update_ok, clk_i, rst_ni)
+    `CYB_ASSERT(UpdateOnCopiedTiles, update_tile_ok == '1, clk_i, rst_ni)
+`endif
 
     logic  [1:0][NUM_BANKS-1:0] row_en;
     tag_t  [1:0]                row_tag;

@@ -2,6 +2,7 @@
 banks
 plane
 hard
+hard_reads
 slice1
 slice2
 slice3
@@ -12,6 +13,7 @@ mode prove
 banks: depth 2
 plane: depth 2
 hard: depth 2
+hard_reads: depth 2
 slice1: depth 3
 slice2: depth 3
 slice3: depth 3
@@ -27,6 +29,8 @@ banks: prep -top cyb_window_banks_check
 plane: prep -top cyb_window_banks_check
 hard: read_slang -D FORMAL --blackboxed-module cyb_window_store --blackboxed-module cyb_window_owner -F hard.f --top cyb_formal_plane
 hard: prep -top cyb_formal_plane
+hard_reads: read_slang -D FORMAL -D CYB_CHECK_READS --blackboxed-module cyb_window_store --blackboxed-module cyb_window_owner -F hard.f --top cyb_formal_plane
+hard_reads: prep -top cyb_formal_plane
 slice1: read_slang -D FORMAL --unroll-limit=100000 --blackboxed-module cyb_window_store --blackboxed-module cyb_window_owner -F slice.f --top cyb_formal_slice -G STAGE=0
 slice2: read_slang -D FORMAL --unroll-limit=100000 --blackboxed-module cyb_window_store --blackboxed-module cyb_window_owner -F slice.f --top cyb_formal_slice -G STAGE=1
 slice3: read_slang -D FORMAL --unroll-limit=100000 --blackboxed-module cyb_window_store --blackboxed-module cyb_window_owner -F slice.f --top cyb_formal_slice -G STAGE=2
@@ -35,6 +39,7 @@ slice1: prep -top cyb_formal_slice
 slice2: prep -top cyb_formal_slice
 slice3: prep -top cyb_formal_slice
 slice4: prep -top cyb_formal_slice
+slice4: cutpoint -blackbox
 
 [files]
 cyb_pkg.sv rtl/cyb_pkg.sv

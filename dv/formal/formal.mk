@@ -24,7 +24,7 @@ FORMAL_SEEDS := 1 2 3
 # Each proof is a task of an sby file. All of them are unbounded: k-induction
 # or PDR, never a bounded run.
 FORMAL_ORDER := order_ingress order_delivery order_epoch order_pass
-FORMAL_WINDOW := window_banks window_plane window_hard $(addprefix window_slice,1 2 3 4)
+FORMAL_WINDOW := window_banks window_plane window_hard window_hard_reads $(addprefix window_slice,1 2 3 4)
 FORMAL_SVA := order_sva window_sva
 FORMAL_CHECKS := $(FORMAL_ORDER) $(FORMAL_WINDOW) $(FORMAL_SVA) $(FORMAL_SVA:%=%_verilator)
 
