@@ -2,13 +2,14 @@
 #
 #   gatesyn tools/synth.tcl top=M out=DIR rtl=DIR files=.. libs=.. dont_use=..
 #                           sdc=.. resets=.. params=.. memory_bits=N threads=N
+#                           gate_cells=.. clock_gating=on|off
 #
 # Values that hold several words are one argument each, with spaces between
 # the words. The run fails when the worst setup slack of the layout estimate
 # is negative.
 
 set settings [dict create files {} dont_use {} sdc {} resets {} params {} memory_bits {} \
-  threads 1]
+  threads 1 gate_cells {} clock_gating off]
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     error "argument '$word' is not key=value"
@@ -30,6 +31,18 @@ file mkdir $out
 read_liberty $libs
 if {[llength $dont_use] > 0} {
   set_dont_use $dont_use
+}
+
+# Inferred clock gates. The platform bars the kit's integrated clock gates,
+# so the ones we infer from register enables are let back in by name.
+if {$clock_gating eq "on"} {
+  if {[llength $gate_cells] == 0} {
+    error "clock_gating=on needs gate_cells="
+  }
+  unset_dont_use $gate_cells
+  set_clock_gating
+} elseif {$clock_gating ne "off"} {
+  error "clock_gating=$clock_gating is neither on nor off"
 }
 
 # Design at its full-size parameters
@@ -91,8 +104,28 @@ foreach line [read_lines [file join $out estimate.txt]] {
   }
 }
 
+# Clock gates, inferred or from the wrapper, by the kit's gate cells
+set gates 0
+foreach line [read_lines [file join $out cells.txt]] {
+  if {[regexp {^\s*([0-9]+)\s+[0-9.]+\s+(\S+)$} $line -> count cell]} {
+    foreach pattern $gate_cells {
+      if {[string match $pattern $cell]} {
+        incr gates $count
+        break
+      }
+    }
+  }
+}
+
+foreach key {cells registers area {worst slack}} {
+  if {![dict exists $results $key]} {
+    puts stderr "$top: no '$key' line in results.txt"
+    exit 1
+  }
+}
+
 set channel [open [file join $out summary.tsv] w]
-puts $channel [join [list $top [dict get $results cells] [dict get $results registers] \
+puts $channel [join [list $top [dict get $results cells] [dict get $results registers] $gates \
   [dict get $results area] $estimate [dict get $results {worst slack}]] "\t"]
 close $channel
 
@@ -105,5 +138,5 @@ if {$estimate < 0} {
   exit 1
 }
 puts "$top: [dict get $results cells] cells, [dict get $results registers] flip-flops,\
-  worst setup slack $estimate ps by the layout estimate,\
+  $gates clock gates, worst setup slack $estimate ps by the layout estimate,\
   [dict get $results {worst slack}] ps with ideal clocks"

@@ -12,7 +12,8 @@ elab_command = gatesyn lint --top $(1) -G TP_LANES=$(2) --rules chip --no-latche
 synth_command = gatesyn tools/synth.tcl top=$(1) out=$(2) rtl=$(RTL_DIR) \
 	"files=$(SYNTH_FILES)" "libs=$(SLOW_LIBS)" "dont_use=$(DONT_USE_CELLS)" \
 	"sdc=$(call synth_constraints,$(1))" "resets=$(call synth_resets,$(1))" \
-	"params=$(SYNTH_PARAMS_$(1))" "memory_bits=$(SYNTH_MEMORY_BITS_$(1))" threads=$(JOBS)
+	"params=$(SYNTH_PARAMS_$(1))" "memory_bits=$(SYNTH_MEMORY_BITS_$(1))" threads=$(JOBS) \
+	"gate_cells=$(CLOCK_GATE_CELLS)" clock_gating=$(or $(SYNTH_CLOCK_GATING_$(1)),off)
 
 # Four-state simulation of a testbench: $(1) file list, $(2) top, $(3) seed
 sim_command = poppy sim -F $(1) --top $(2) --seed $(3)
