@@ -3,13 +3,17 @@
 #   gatesyn tools/synth.tcl top=M out=DIR rtl=DIR files=.. libs=.. dont_use=..
 #                           sdc=.. resets=.. params=.. memory_bits=N threads=N
 #                           gate_cells=.. clock_gating=on|off
+#                           name=N top_file=F blackbox=..
+#
+# name labels the results where one top is synthesized as several parts;
+# top_file replaces rtl/M.sv, and the modules in blackbox stay black boxes.
 #
 # Values that hold several words are one argument each, with spaces between
 # the words. The run fails when the worst setup slack of the layout estimate
 # is negative.
 
 set settings [dict create files {} dont_use {} sdc {} resets {} params {} memory_bits {} \
-  threads 1 gate_cells {} clock_gating off]
+  threads 1 gate_cells {} clock_gating off name {} top_file {} blackbox {}]
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     error "argument '$word' is not key=value"
@@ -23,6 +27,12 @@ foreach key {top out rtl libs} {
 }
 dict for {key value} $settings {
   set $key $value
+}
+if {$name eq {}} {
+  set name $top
+}
+if {$top_file eq {}} {
+  set top_file [file join $rtl $top.sv]
 }
 
 file mkdir $out
@@ -50,7 +60,10 @@ set options [list -top $top -include $rtl -library_dir $rtl]
 foreach param $params {
   lappend options -parameter $param
 }
-read_rtl {*}$options {*}$files [file join $rtl $top.sv]
+foreach module $blackbox {
+  lappend options -blackbox $module
+}
+read_rtl {*}$options {*}$files $top_file
 if {[llength $resets] > 0} {
   set_reset_inputs $resets
 }
@@ -119,24 +132,24 @@ foreach line [read_lines [file join $out cells.txt]] {
 
 foreach key {cells registers area {worst slack}} {
   if {![dict exists $results $key]} {
-    puts stderr "$top: no '$key' line in results.txt"
+    puts stderr "$name: no '$key' line in results.txt"
     exit 1
   }
 }
 
 set channel [open [file join $out summary.tsv] w]
-puts $channel [join [list $top [dict get $results cells] [dict get $results registers] $gates \
+puts $channel [join [list $name [dict get $results cells] [dict get $results registers] $gates \
   [dict get $results area] $estimate [dict get $results {worst slack}]] "\t"]
 close $channel
 
 if {$estimate eq {}} {
-  puts stderr "$top: no timed path in the estimate"
+  puts stderr "$name: no timed path in the estimate"
   exit 1
 }
 if {$estimate < 0} {
-  puts stderr "$top: worst setup slack $estimate ps at the slow corner"
+  puts stderr "$name: worst setup slack $estimate ps at the slow corner"
   exit 1
 }
-puts "$top: [dict get $results cells] cells, [dict get $results registers] flip-flops,\
+puts "$name: [dict get $results cells] cells, [dict get $results registers] flip-flops,\
   $gates clock gates, worst setup slack $estimate ps by the layout estimate,\
   [dict get $results {worst slack}] ps with ideal clocks"

@@ -8,8 +8,9 @@
 elab_command = gatesyn lint --top $(1) -G TP_LANES=$(2) --rules chip --no-latches \
 	--blackbox $(CLOCK_GATE) -F $(3)
 
-# Synthesis and slow-corner timing of one unit: $(1) unit, $(2) output folder
-synth_command = gatesyn tools/synth.tcl top=$(1) out=$(2) rtl=$(RTL_DIR) \
+# Synthesis and slow-corner timing of one unit or part: $(1) name, $(2) output folder
+synth_command = gatesyn tools/synth.tcl name=$(1) top=$(or $(SYNTH_TOP_$(1)),$(1)) out=$(2) \
+	rtl=$(RTL_DIR) "top_file=$(SYNTH_TOP_FILE_$(1))" "blackbox=$(SYNTH_BLACKBOX_$(1))" \
 	"files=$(SYNTH_FILES)" "libs=$(SLOW_LIBS)" "dont_use=$(DONT_USE_CELLS)" \
 	"sdc=$(call synth_constraints,$(1))" "resets=$(call synth_resets,$(1))" \
 	"params=$(SYNTH_PARAMS_$(1))" "memory_bits=$(SYNTH_MEMORY_BITS_$(1))" threads=$(JOBS) \
