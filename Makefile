@@ -159,7 +159,7 @@ elab-tp%:
 
 # The soft stage's LRP finder and selector are twelve identical codeword
 # slices each; a whole unit runs synthesis out of memory, so we take one slice.
-SYNTH_UNITS := cyb_bch_lane cyb_hiho cyb_lrp_codeword cyb_select_codeword cyb_window_soft \
+SYNTH_UNITS := cyb_bch_lane cyb_hiho cyb_lrp_codeword cyb_select_codeword \
 	cyb_desc_ring cyb_ingress cyb_egress cyb_ctrl
 SYNTH_PARAMS_cyb_select_codeword := LANES=93
 SYNTH_DIR := $(FLOW_DIR)/synth
@@ -167,16 +167,46 @@ SYNTH_FILES = $(PKG_FILES) $(RTL_DIR)/asap7/$(CLOCK_GATE).sv
 synth_constraints = syn/constraints/cyb_block.sdc $(wildcard syn/constraints/$(1).sdc)
 synth_resets = $(or $(SYNTH_RESETS_$(1)),rst_ni)
 
-# The window storage is flip-flops by design, so arrays that synthesis reads
-# as memories are built from registers in the window units. Elsewhere the
-# default limit holds, and a large array stops synthesis.
-SYNTH_MEMORY_BITS_cyb_window_soft := 1048576
+# A whole window slice does not fit one synthesis run on a 24 GB machine
+# (slice 1 passed 10 GB in its fourth minute), so each slice is synthesized
+# with its tile arrays as black boxes, and each kind of array as one bank of
+# its 18. Bank j of an array can reach the words of bank j + 1 through
+# addresses 18 to 31, so a bank part holds 64 words where the slice gives a
+# bank 36. Slices 2 to 4 take e_s = 7 from the previous boundary, as in the
+# top.
+WINDOW_SLICES := cyb_window_entry cyb_window_soft cyb_window_last cyb_window_hard
+WINDOW_BANKS := $(addprefix cyb_window_bank_,soft_w1r1 soft_w2r1 soft_w1r2 soft_w3r1 soft_w2r2 \
+	hard_w6r4 hard_w1r1)
+WINDOW_UNITS := $(WINDOW_SLICES) $(WINDOW_BANKS)
+SYNTH_UNITS += $(WINDOW_UNITS)
+
+$(foreach unit,$(WINDOW_SLICES),$(eval SYNTH_BLACKBOX_$(unit) := cyb_window_store))
+SYNTH_PARAMS_cyb_window_soft := COPY_TICKS=7
+SYNTH_PARAMS_cyb_window_last := COPY_TICKS=7
+
+$(foreach unit,$(WINDOW_BANKS),$(eval SYNTH_TOP_$(unit) := cyb_window_store_bank))
+$(foreach unit,$(WINDOW_BANKS),$(eval SYNTH_TOP_FILE_$(unit) := syn/parts/cyb_window_store_bank.sv))
+window_bank_params = NUM_BUFS=$(1) WIDTH=$(2) NUM_WRITES=$(3) NUM_READS=$(4) MASKED=$(5)
+SYNTH_PARAMS_cyb_window_bank_soft_w1r1 := $(call window_bank_params,2,864,1,1,0)
+SYNTH_PARAMS_cyb_window_bank_soft_w2r1 := $(call window_bank_params,2,864,2,1,0)
+SYNTH_PARAMS_cyb_window_bank_soft_w1r2 := $(call window_bank_params,2,864,1,2,0)
+SYNTH_PARAMS_cyb_window_bank_soft_w3r1 := $(call window_bank_params,2,864,3,1,0)
+SYNTH_PARAMS_cyb_window_bank_soft_w2r2 := $(call window_bank_params,2,864,2,2,0)
+SYNTH_PARAMS_cyb_window_bank_hard_w6r4 := $(call window_bank_params,5,144,6,4,1)
+SYNTH_PARAMS_cyb_window_bank_hard_w1r1 := $(call window_bank_params,5,144,1,1,0)
+
+# Every window tile has its own write enable, which synthesis turns into
+# the tile's clock gate. The arrays are flip-flops by design, so the ones
+# that synthesis reads as memories are built from registers here. Elsewhere
+# the default limit holds, and a large array stops synthesis.
+$(foreach unit,$(WINDOW_UNITS),$(eval SYNTH_MEMORY_BITS_$(unit) := 1048576))
+$(foreach unit,$(WINDOW_UNITS),$(eval SYNTH_CLOCK_GATING_$(unit) := on))
 
 synth:
 	@rm -rf $(CHECK_DIR)/synth
 	@rm -f $(SYNTH_DIR)/*/summary.tsv
 	-@CHECK_KEEP_GOING=1 $(MAKE) --no-print-directory -k $(addprefix synth-,$(SYNTH_UNITS))
-	@printf 'unit\tcells\tflip-flops\tarea_um2\tslack_estimate_ps\tslack_ideal_clock_ps\n' \
+	@printf 'unit\tcells\tflip-flops\tclock_gates\tarea_um2\tslack_estimate_ps\tslack_ideal_clock_ps\n' \
 	  >$(SYNTH_DIR)/summary.tsv
 	@cat $(SYNTH_DIR)/*/summary.tsv >>$(SYNTH_DIR)/summary.tsv 2>/dev/null || true
 	@cat $(SYNTH_DIR)/summary.tsv

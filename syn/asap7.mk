@@ -13,7 +13,11 @@ SLOW_LIBS := \
 	$(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
 	$(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 
-# The platform's own list. ICG cells stay barred, so synthesis never infers a
-# clock gate. The one in the clock-gate wrapper is named in its ASAP7 view and
-# is kept.
+# The platform's own list, which bars every ICG cell. The one in the
+# clock-gate wrapper is named in its ASAP7 view and is kept.
 DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# Integrated clock gates that units with inferred gating may use. The
+# duty-cycle variants (DC) stay barred.
+CLOCK_GATE_CELLS := ICGx1_ASAP7_75t_R ICGx2_ASAP7_75t_R ICGx3_ASAP7_75t_R ICGx4_ASAP7_75t_R \
+	ICGx5_ASAP7_75t_R
