@@ -167,22 +167,33 @@ SYNTH_FILES = $(PKG_FILES) $(RTL_DIR)/asap7/$(CLOCK_GATE).sv
 synth_constraints = syn/constraints/cyb_block.sdc $(wildcard syn/constraints/$(1).sdc)
 synth_resets = $(or $(SYNTH_RESETS_$(1)),rst_ni)
 
-# A whole window slice does not fit one synthesis run on a 24 GB machine
-# (slice 1 passed 10 GB in its fourth minute), so each slice is synthesized
-# with its tile arrays as black boxes, and each kind of array as one bank of
-# its 18. Bank j of an array can reach the words of bank j + 1 through
-# addresses 18 to 31, so a bank part holds 64 words where the slice gives a
-# bank 36. Slices 2 to 4 take e_s = 7 from the previous boundary, as in the
-# top.
+# A whole window slice does not fit a synthesis run on the shared 24 GB
+# machine: slice 1 reached 9.8 GB in its fourth minute, and slice 2 with its
+# tile arrays as black boxes 8.8 GB in its twelfth, both unfinished. The
+# slice targets stay for a larger machine, and make synth runs the window by
+# parts: the copy pipeline, the ownership table of each slice, and each kind
+# of tile array as one bank of its 18. Bank j of an array can reach the words
+# of bank j + 1 through addresses 18 to 31, so a bank part holds 64 words
+# (160 in the hard plane) where the slice gives a bank 36 (90). Slices 2 to 4
+# take e_s = 7 from the previous boundary, as in the top.
 WINDOW_SLICES := cyb_window_entry cyb_window_soft cyb_window_last cyb_window_hard
+WINDOW_PARTS := cyb_window_copy $(addprefix cyb_window_owner_,entry soft last hard)
 WINDOW_BANKS := $(addprefix cyb_window_bank_,soft_w1r1 soft_w2r1 soft_w1r2 soft_w3r1 soft_w2r2 \
 	hard_w6r4 hard_w1r1)
-WINDOW_UNITS := $(WINDOW_SLICES) $(WINDOW_BANKS)
-SYNTH_UNITS += $(WINDOW_UNITS)
+WINDOW_UNITS := $(WINDOW_SLICES) $(WINDOW_PARTS) $(WINDOW_BANKS)
+SYNTH_UNITS += $(WINDOW_PARTS) $(WINDOW_BANKS)
 
 $(foreach unit,$(WINDOW_SLICES),$(eval SYNTH_BLACKBOX_$(unit) := cyb_window_store))
 SYNTH_PARAMS_cyb_window_soft := COPY_TICKS=7
 SYNTH_PARAMS_cyb_window_last := COPY_TICKS=7
+SYNTH_PARAMS_cyb_window_copy := COPY_TICKS=7
+
+$(foreach unit,$(filter cyb_window_owner_%,$(WINDOW_PARTS)),$(eval SYNTH_TOP_$(unit) := cyb_window_owner))
+window_owner_params = NUM_BUFS=$(1) NUM_RELEASES=$(2) NUM_LOOKUPS=$(3)
+SYNTH_PARAMS_cyb_window_owner_entry := $(call window_owner_params,2,1,1)
+SYNTH_PARAMS_cyb_window_owner_soft := $(call window_owner_params,2,1,3)
+SYNTH_PARAMS_cyb_window_owner_last := $(call window_owner_params,2,2,2)
+SYNTH_PARAMS_cyb_window_owner_hard := $(call window_owner_params,5,1,5)
 
 $(foreach unit,$(WINDOW_BANKS),$(eval SYNTH_TOP_$(unit) := cyb_window_store_bank))
 $(foreach unit,$(WINDOW_BANKS),$(eval SYNTH_TOP_FILE_$(unit) := syn/parts/cyb_window_store_bank.sv))

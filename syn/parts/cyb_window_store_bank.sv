@@ -51,10 +51,10 @@ module cyb_window_store_bank
   end
 
   cyb_window_store #(
-      .NUM_BUFS       (NUM_BUFS),
-      .WIDTH          (WIDTH),
-      .NUM_WRITES     (NUM_WRITES),
-      .NUM_READS      (NUM_READS)
+      .NUM_BUFS  (NUM_BUFS),
+      .WIDTH     (WIDTH),
+      .NUM_WRITES(NUM_WRITES),
+      .NUM_READS (NUM_READS)
   ) u_store (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
