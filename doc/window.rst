@@ -46,10 +46,10 @@ that synthesis turns each enable into the tile's clock gate. We do not
 instantiate the clock-gate wrapper per tile: each of the 10,400 wrappers
 becomes a clock domain of its own in the simulator, and the window
 testbench built that way came to about 640 MB of generated C++. With the
-arrays the whole top with placeholder stages is about 40 MB. The synthesis
-run must therefore have clock gating on for the window, with the library's
-integrated clock gate allowed, and must read these arrays as registers,
-not as memories.
+arrays the whole top with placeholder stages is about 40 MB. ``make synth``
+therefore runs the window units with clock gating inferred from the register
+enables, with the kit's integrated clock gates allowed for it, and builds the
+arrays from registers.
 
 Slices
 ------
@@ -116,6 +116,59 @@ In bank j the tile of row group a is b = (j - a) mod 18, so the routing is a
 fixed function of the row group and the bank. Column write-backs of stage s
 land L_SOFT ticks after the forward, after the copy, and always go to slice
 s + 1.
+
+Why the copy has a pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We checked whether a forwarded tile could land straight in the next
+slice's buffers, or wait in storage that is idle at the time, instead of
+in e_s - 1 pipeline registers. The freshness rule is not affected either
+way, because only the place where a tile waits would change. Times below
+are ticks after 18k for tile (a, b) of B(k), with the current constants.
+
+Slices 2 and 3 are full in every tick. A tile of B(k) lands in slice s + 1
+in F + e_s and is forwarded in F + 36 + e_s, and the tile of B(k + 2)
+lands in the same place in that tick. Between F and F + e_s the place still
+holds B(k - 2), which C_(s+1) forwards in F + e_s, and the other buffer
+holds B(k - 1). On the sending side B(k + 2) takes the tile's place in
+slice s in tick F. So the six column groups in flight (108 tiles, 279,936
+bits at boundaries 2 and 3) have no idle place to wait in. A third buffer
+would hold 839,808 bits per slice, and a partial one would hold the same
+108 tiles as the pipeline behind a buffer pointer per tile and a second
+write port per bank. Neither saves a bit.
+
+Slice 1 and slice 4 do have idle time, at the two ends where a block
+changes orientation.
+
+==========  ==================================  =========================  =======================
+Boundary    Idle place                          Tiles that still conflict  Bits instead of the
+                                                                           pipeline
+==========  ==================================  =========================  =======================
+1 to 2      slice 1 tile (a, b) from its C1     15 (b - a >= 13), held 1   15 tile registers of
+            read in 18 + b until the next       to 5 ticks                 1,728 bits, plus a
+            ingress in 36 + a                                              second column read port
+3 to 4      slice 4 tile (a, b) from the last   15 (a - b >= 13), held 1   15 tile registers of
+            use of B(k - 2) in max(93 + a,      to 5 ticks (35 tile        2,592 bits (38,880)
+            90 + b) until 111 + b               ticks, at most 9 at once)
+==========  ==================================  =========================  =======================
+
+At boundary 1 to 2 the tiles could stay in slice 1 until 24 + b, but that
+takes a second column read of slice 1 in every tick, because C1's read
+register, which starts the forward today, is needed by stage 1 at 18 + b.
+From the bank parts below, one more read port costs about 3,740 um2 per
+bank (2 writes and 2 reads against 2 writes and 1 read), so about
+134,800 um2 for the L and W_R arrays of slice 1. The pipeline it would
+replace holds 186,792 flip-flops, about 66,400 um2 at the area per bit of
+the copy part. We keep the pipeline there.
+
+At boundary 3 to 4 the copy could be written into slice 4 straight from
+C3's read register, in 105 + b. The place is idle by then for 309 of the 324
+tiles. The other 15 wait for B(k - 2)'s R4 read of row group a in 93 + a.
+This would save 241,056 flip-flops (3% of the window). It needs a second
+write port on each of slice 4's three arrays, because a held tile lands in
+the same tick, bank and buffer as a column group of the direct copy, and it
+changes slice 4's ownership checks and its formal proof. We have not built
+it.
 
 Hard plane
 ----------
@@ -187,8 +240,65 @@ The architecture's estimate is 6.44 Mb (seven soft blocks and six planes).
 The storage itself is 3% over it. The copy pipelines come from e_s: each
 tick of e_s above 2 costs 47 Kb at each soft boundary (31 Kb at the first,
 whose W_C is zero). A third buffer per slice instead would cost 840 Kb per
-slice. These counts come from the parameters and have not yet been checked
-against synthesis.
+slice.
+
+Synthesis
+~~~~~~~~~
+
+A whole slice does not fit one synthesis run on the 24 GB development
+machine. Slice 1 reached 9.8 GB in its fourth minute, and slice 2 with its
+tile arrays as black boxes 8.8 GB in its twelfth, and both were stopped. So
+``make synth`` takes the window by parts, at full size, at the slow corner
+and 480 MHz, with clock gates inferred from the register enables:
+
+===================  ======  =======  ==========  ======  ===========  ===========
+Part                 Count   Cells    Flip-flops  Clock   Slack,       Slack,
+                                                  gates   estimate     ideal clock
+                                                          (ps)         (ps)
+===================  ======  =======  ==========  ======  ===========  ===========
+copy, e_s = 7        3       607,440  280,104     0       +140.1       +222.7
+owner, slice 1       1       15,759   3,240       648     +3.9         +109.1
+owner, slices 2, 3   2       22,488   3,240       648     +0.1         +112.6
+owner, slice 4       1       20,610   3,240       648     +0.9         +99.8
+owner, hard plane    1       68,008   8,100       1,620   +24.6        +35.1
+bank, 1 wr 1 rd      18      168,540  84,562      3,456   -113.7       -120.3
+bank, 2 wr 1 rd      18      141,563  55,296      3,456   +8.0         -11.7
+bank, 1 wr 2 rd      54      110,622  55,296      3,456   +8.4         -39.2
+bank, 3 wr 1 rd      36      143,256  55,296      3,456   +0.6         -47.1
+bank, 2 wr 2 rd      72      167,403  55,296      3,456   +0.3         -108.6
+bank, plane ch       18      38,341   23,040      1,440   +2.0         +111.5
+bank, plane d        18      stopped
+===================  ======  =======  ==========  ======  ===========  ===========
+
+Each part was run alone (``make synth-<part>``, with the part names of the
+Makefile), and Count is the number of such parts in the window. A bank part
+is bank 0 of a tile array (``syn/parts``), 864 bits a tile in the soft
+slices and 144 in the hard plane, with the other 17 banks tied off. The
+bank of the plane's d array, with six masked writes and four reads, was
+stopped after ten minutes in mapping at 4.8 GB. The read path of a bank
+part is timed from its address ports to its data ports with the boundary
+budgets, so it leaves out the address arithmetic in front of the array and
+the rotation behind it, which only a whole slice would time.
+
+The store indexes one flat array by (buffer x 18 + bank) x 18 + address.
+An address of 18 to 31 from bank j therefore reaches the tiles of bank
+j + 1, and synthesis builds each bank's decoders and read multiplexers over
+64 words (160 in the hard plane) instead of 36 (90). The bank parts keep
+those words, which is why they show 55,296 flip-flops where a bank holds
+31,104. The part with one write and one read kept 98 words. In a trial
+run on a copy of the store with the array indexed as [buffer][bank][address],
+which the RTL does not have yet, the same 3-write bank came to 79,637 cells,
+31,104 flip-flops and 1,944 clock gates, against 143,256 cells.
+
+Taken together, the synthesized parts and the parameters give the window
+7,662,780 flip-flops against the architecture's 6.44 Mb, 19% over it. From
+synthesis come the copy pipelines, 747,000 (280,104 per instance, less the
+93,312 W_C bits at the first boundary, where slice 1 sends W_C as zero),
+and the ownership tables, 21,060, both as counted above plus 168 control
+bits per pipeline. The tile arrays (6,625,152) are counted from the
+parameters, because the bank parts carry the extra words, and the read and
+side registers (269,568) too, because no whole slice finished. The copy
+pipelines account for 61% of the excess over 6.44 Mb.
 
 Ports
 -----
