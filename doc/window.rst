@@ -245,9 +245,10 @@ slice.
 Synthesis
 ~~~~~~~~~
 
-A whole slice does not fit one synthesis run on the 24 GB development
-machine. Slice 1 reached 9.8 GB in its fourth minute, and slice 2 with its
-tile arrays as black boxes 8.8 GB in its twelfth, and both were stopped. So
+A whole slice does not fit one synthesis run on the shared 24 GB
+development machine. Slice 1 reached 9.8 GB in its fourth minute, the hard
+plane 8.5 GB in its tenth, and slice 2 with its tile arrays as black boxes
+8.8 GB in its twelfth, and all three were stopped. So
 ``make synth`` takes the window by parts, at full size, at the slow corner
 and 480 MHz, with clock gates inferred from the register enables:
 
@@ -267,15 +268,22 @@ bank, 1 wr 2 rd      54      110,622  55,296      3,456   +8.4         -39.2
 bank, 3 wr 1 rd      36      143,256  55,296      3,456   +0.6         -47.1
 bank, 2 wr 2 rd      72      167,403  55,296      3,456   +0.3         -108.6
 bank, plane ch       18      38,341   23,040      1,440   +2.0         +111.5
-bank, plane d        18      stopped
+bank, plane d        18      842,768  212,064     13,257  -407.9       -462.9
+slice 1, no arrays   1       840,625  55,335      36      +60.7        +3.6
 ===================  ======  =======  ==========  ======  ===========  ===========
 
 Each part was run alone (``make synth-<part>``, with the part names of the
 Makefile), and Count is the number of such parts in the window. A bank part
 is bank 0 of a tile array (``syn/parts``), 864 bits a tile in the soft
 slices and 144 in the hard plane, with the other 17 banks tied off. The
-bank of the plane's d array, with six masked writes and four reads, was
-stopped after ten minutes in mapping at 4.8 GB. The read path of a bank
+plane's d array has six masked writes and four reads, and its bank part
+kept 1,473 of the array's 1,620 words (12 minutes, 5.0 GB), so that row is
+close to the whole d array. Slice 1 was also run whole with its two arrays
+as black boxes (8.5 minutes, 3.9 GB), and that row includes its owner. It
+kept 55,335 flip-flops where the parameters give 65,568. Synthesis dropped
+the side registers of the odd banks, where a stage-1 row write never lands
+in the forward tick, and merged the tags of each row of tiles, which the
+ingress always writes together. The read path of a bank
 part is timed from its address ports to its data ports with the boundary
 budgets, so it leaves out the address arithmetic in front of the array and
 the rotation behind it, which only a whole slice would time.
@@ -291,14 +299,26 @@ which the RTL does not have yet, the same 3-write bank came to 79,637 cells,
 31,104 flip-flops and 1,944 clock gates, against 143,256 cells.
 
 Taken together, the synthesized parts and the parameters give the window
-7,662,780 flip-flops against the architecture's 6.44 Mb, 19% over it. From
-synthesis come the copy pipelines, 747,000 (280,104 per instance, less the
-93,312 W_C bits at the first boundary, where slice 1 sends W_C as zero),
-and the ownership tables, 21,060, both as counted above plus 168 control
-bits per pipeline. The tile arrays (6,625,152) are counted from the
-parameters, because the bank parts carry the extra words, and the read and
-side registers (269,568) too, because no whole slice finished. The copy
-pipelines account for 61% of the excess over 6.44 Mb.
+7,652,667 flip-flops against the architecture's 6.44 Mb, 19% over it:
+
+=========================================  ==========  ==============
+Group                                      Flip-flops  Source
+=========================================  ==========  ==============
+tile arrays                                6,625,152   parameters
+slice 1 without its arrays                 55,335      synthesis
+copy pipelines                             747,000     synthesis
+ownership tables of slices 2 to 4, plane   17,820      synthesis
+read and side registers of slices 2 to 4,  207,360     parameters
+plane
+total                                      7,652,667
+=========================================  ==========  ==============
+
+The copy pipelines are 280,104 each at boundaries 2 and 3 and 186,792 at
+the first, where slice 1 sends W_C as zero. The tile arrays come from the
+parameters because the bank parts carry the extra words above, and the
+read registers of the other slices because no other slice finished. The
+copy pipelines are 62% of the excess over 6.44 Mb, and the arrays
+themselves 15%.
 
 Ports
 -----
