@@ -169,10 +169,11 @@ synth_resets = $(or $(SYNTH_RESETS_$(1)),rst_ni)
 
 # A whole window slice does not fit a synthesis run on the shared 24 GB
 # machine: slice 1 reached 9.8 GB in its fourth minute, and slice 2 with its
-# tile arrays as black boxes 8.8 GB in its twelfth, both unfinished. The
-# slice targets stay for a larger machine, and make synth runs the window by
-# parts: the copy pipeline, the ownership table of each slice, and each kind
-# of tile array as one bank of its 18. Bank j of an array can reach the words
+# tile arrays as black boxes 8.8 GB in its twelfth, both unfinished. Slice 1
+# with black-box arrays takes 3.9 GB. The other slice targets stay for a
+# larger machine, and make synth runs the window by parts: slice 1 without
+# its arrays, the copy pipeline, the ownership table of each slice, and each
+# kind of tile array as one bank of its 18. Bank j of an array can reach the words
 # of bank j + 1 through addresses 18 to 31, so a bank part holds 64 words
 # (160 in the hard plane) where the slice gives a bank 36 (90). Slices 2 to 4
 # take e_s = 7 from the previous boundary, as in the top.
@@ -181,7 +182,7 @@ WINDOW_PARTS := cyb_window_copy $(addprefix cyb_window_owner_,entry soft last ha
 WINDOW_BANKS := $(addprefix cyb_window_bank_,soft_w1r1 soft_w2r1 soft_w1r2 soft_w3r1 soft_w2r2 \
 	hard_w6r4 hard_w1r1)
 WINDOW_UNITS := $(WINDOW_SLICES) $(WINDOW_PARTS) $(WINDOW_BANKS)
-SYNTH_UNITS += $(WINDOW_PARTS) $(WINDOW_BANKS)
+SYNTH_UNITS += cyb_window_entry $(WINDOW_PARTS) $(WINDOW_BANKS)
 
 $(foreach unit,$(WINDOW_SLICES),$(eval SYNTH_BLACKBOX_$(unit) := cyb_window_store))
 SYNTH_PARAMS_cyb_window_soft := COPY_TICKS=7
