@@ -173,10 +173,8 @@ synth_resets = $(or $(SYNTH_RESETS_$(1)),rst_ni)
 # with black-box arrays takes 3.9 GB. The other slice targets stay for a
 # larger machine, and make synth runs the window by parts: slice 1 without
 # its arrays, the copy pipeline, the ownership table of each slice, and each
-# kind of tile array as one bank of its 18. Bank j of an array can reach the words
-# of bank j + 1 through addresses 18 to 31, so a bank part holds 64 words
-# (160 in the hard plane) where the slice gives a bank 36 (90). Slices 2 to 4
-# take e_s = 7 from the previous boundary, as in the top.
+# kind of tile array as one bank of its 18. Slices 2 to 4 take e_s = 7 from
+# the previous boundary, as in the top.
 WINDOW_SLICES := cyb_window_entry cyb_window_soft cyb_window_last cyb_window_hard
 WINDOW_PARTS := cyb_window_copy $(addprefix cyb_window_owner_,entry soft last hard)
 WINDOW_BANKS := $(addprefix cyb_window_bank_,soft_w1r1 soft_w2r1 soft_w1r2 soft_w3r1 soft_w2r2 \
