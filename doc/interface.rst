@@ -343,7 +343,8 @@ successful decode of codeword i is a failure instead if E holds a column-part
 position p (p < 216) such that:
 
 * the anchor of codeword p of P(n-1), as recorded by stage s, is set, and
-* floor(i / 12) - floor(p / 12) < G_s, with G_4 = 3 and G_5 = 9.
+* L_HARD - 18 < floor(i / 12) - floor(p / 12) < G_s, that is -7 < d < 3 for
+  stage 4 and -7 < d < 9 for stage 5, where d is the difference.
 
 Such a failure writes nothing and counts one for the stage, like any failed
 decode. In a chain-start pair the column part is forbidden anyway, so the
@@ -355,6 +356,22 @@ column pass of stage s - 1 can still write bit B(n-1)[p][i] after stage s read
 row p, so the anchor tells nothing about the value the bit has now. Without
 this limit the guard refuses the correct repair of a late stage-4
 miscorrection.
+
+The lower limit is there for the stage's own corrections. A one-position
+correction of row p in P(n-1) lands L_HARD ticks after the row was read, and
+at a difference of -7 or less the same stage reads B(n-1)[p][i] for column i
+before that flip has landed. The column then still sees the bit that row p
+corrected, and refusing it would count a false failure or keep a second
+error in the column. Take stage 5 with one wrong bit at (120, 0): R5 reads
+row 120 (group 10) and corrects it, C5 reads column 0 (group 0) before the
+flip lands and finds E = {120}. The difference is -10, so the guard does not
+apply and C5 writes the same correction.
+
+The anchors are state that a pass leaves behind, like its corrections. The
+anchors of P(n-1) follow from B(n-1)'s profile, so a COMMIT that turns a
+stage on or takes bypass off gives the guard nothing to work with in the
+first pair after it, and a guard failure in P(n-1) depends on B(n-1)'s
+``ANCHOR`` bit.
 
 For example, stage 5 decodes row 40 of B(n) in P(n) with one error and
 corrects it, so the anchor of codeword 40 of P(n) is set. In P(n+1), column

@@ -131,10 +131,13 @@ module cyb_hiho
   assign guard_on   = ctl_q[DELAY-1].desc.profile.anchor[STAGE];
   assign group_out  = ctl_q[DELAY-1].group;
 
-  // Column positions p with floor(i / 12) - floor(p / 12) < G_s
+  // Column positions p with L_HARD - 18 < floor(i / 12) - floor(p / 12) < G_s.
+  // Below the lower limit our own row flip of the previous pair has not
+  // landed when we read the bit.
   always_comb begin
     for (int p = 0; p < CW_HALF; p++) begin
-      fresh[p] = int'(group_out) - p / int'(GROUP_ROWS) < GUARD_GROUPS;
+      fresh[p] = (int'(group_out) - p / int'(GROUP_ROWS) < GUARD_GROUPS)
+          && (int'(group_out) - p / int'(GROUP_ROWS) > int'(L_HARD) - int'(SLOT_TICKS));
     end
   end
 

@@ -383,8 +383,9 @@ void Core::hard_pass(int stage, int64_t pair, int group, std::vector<PlaneCopy>&
     for (int e = 0; e < h.count && !h.uncorrectable; e++) {
       const int p = h.pos[e];
       if (anchoring) {
+        const int difference = cw / kGroupRows - p / kGroupRows;
         refused |= p < kCwHalf && anchored != nullptr && anchored[p] &&
-                   cw / kGroupRows - p / kGroupRows < fresh_limit;
+                   difference < fresh_limit && difference > schedule_.l_hard - kSlotTicks;
       }
       if (marking) {
         if (p < kCwHalf) {

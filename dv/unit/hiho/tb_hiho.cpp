@@ -70,7 +70,9 @@ bool anchor_rule(cyb::HardOut& h, int codeword, const bool* previous, bool guard
   if (guard && !h.uncorrectable) {
     for (int e = 0; e < h.count; e++) {
       int p = h.pos[e];
-      if (p < kHalf && previous[p] && codeword / kWords - p / kWords < groups) {
+      int difference = codeword / kWords - p / kWords;
+      if (p < kHalf && previous[p] && difference < groups &&
+          difference > cyb::kLHard - cyb::kSlotTicks) {
         h = cyb::HardOut{true, 0, {-1, -1, -1, -1}};
         break;
       }
