@@ -168,3 +168,50 @@ Second review
      - Filler ticks are taken cycles with their data ignored, the misplaced
        block-start cycle being the first.
      - ``top_sync_misplaced`` and ``top_stray_start_gaps`` pass
+
+Review of the anchor guard
+--------------------------
+
+The anchor guard of the hard stages changed the architecture, so it was
+reviewed by a reviewer who had no part in it and read only the
+specification, the requirements and a description of the change. The
+reviewer recomputed G_4 = 3 and G_5 = 9 from the schedule and found the rest
+of the rule sound (no new writes, no change to latency, vacuous in chain-start
+pairs, no hard stage mid-decode on an aborted pair).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 28 30
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - Stage 5 corrects one wrong bit at (120, 0) in R5 of P(n-1) and
+       anchors row 120. C5 of P(n) reads column 0 eleven ticks before that
+       flip lands, finds E = {120} and the guard refuses it. The block
+       counts a false stage-5 failure, and with a second wrong bit in the
+       column that bit leaves uncorrected. Every tile with a group
+       difference of -7 or less is exposed, for both stages.
+     - High
+     - The guard applies only where L_HARD - 18 < floor(i / 12) -
+       floor(p / 12), so a stage never refuses a bit whose own row flip has
+       not landed. Specification, model and RTL changed together.
+     - ``hiho_anchor_random`` (random pairs in decoding order, both stages,
+       against the bench's copy of the rule) and ``top_anchor_toggle``
+       pass; ``make correction`` was measured again with the limit
+   * - 2
+     - A COMMIT that enables stage 5 or clears bypass between B(n-1) and
+       B(n) leaves P(n-1) without anchors, so the guard first acts in
+       P(n+1). The decode of P(n) depends on B(n-1)'s profile.
+     - Medium
+     - Kept, and specified: the anchors are state left by the previous
+       pass, like its corrections. Recording anchors in a disabled or
+       bypassed stage would need its lanes to run, against the power rule
+       of a disabled stage.
+     - ``top_anchor_toggle`` switches ANCHOR4 and ANCHOR5 block by block
+       and ``top_commit_random`` changes EN and bypass with random
+       profiles, both bit-exact against the model, which follows the same
+       rule
