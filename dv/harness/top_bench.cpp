@@ -6,6 +6,9 @@
 #include <sstream>
 
 #include "verilated.h"
+#if VM_COVERAGE
+#include "coverage_dump.h"
+#endif
 
 namespace top {
 
@@ -126,7 +129,12 @@ Bench::Bench(const BenchOptions& options)
   dut_.reset(new Dut(context_.get()));
 }
 
-Bench::~Bench() { dut_->final(); }
+Bench::~Bench() {
+  dut_->final();
+#if VM_COVERAGE
+  coverage_dump(context_.get());
+#endif
+}
 
 bool Bench::datapath_in_reset() const {
   return rst_history_.size() >= 2 && !rst_history_[1];

@@ -6,6 +6,9 @@
 #include "Vcyb_bch_lane.h"
 #include "bch_tb.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "coverage_dump.h"
+#endif
 
 using namespace bch_tb;
 
@@ -40,7 +43,12 @@ class LaneBench {
     tick();
   }
 
-  ~LaneBench() { dut_->final(); }
+  ~LaneBench() {
+    dut_->final();
+#if VM_COVERAGE
+    coverage_dump(context_.get());
+#endif
+  }
 
   // A phase decodes its groups in lane lane_idx, back to back with bubbles
   void run(const char* name, int lane_idx, const std::vector<Group>& groups, std::mt19937_64& rng,

@@ -18,6 +18,9 @@
 #include "cyb_code.h"
 #include "cyb_consts.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "coverage_dump.h"
+#endif
 
 namespace {
 
@@ -940,6 +943,9 @@ int main(int argc, char** argv) {
     std::printf("an assertion failed\n");
     pass = false;
   }
+#if VM_COVERAGE
+  coverage_dump(context.get());
+#endif
   std::printf("%s %s\n", pass ? "PASS" : "FAIL", name.c_str());
   return pass ? 0 : 1;
 }
