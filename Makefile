@@ -52,10 +52,14 @@ TESTS :=
 TEST_BUILDS :=
 CORRECTION_RUNS :=
 MODEL_RUNS :=
+COVERAGE_BUILDS :=
 COVERAGE_RUNS :=
+COVERAGE_REPORTS :=
 FORMAL_RUNS :=
 PNR_RUNS :=
 -include $(sort $(wildcard dv/model/model.mk dv/harness/harness.mk dv/unit/*/unit.mk dv/formal/formal.mk))
+# The coverage fragment reuses the test fragments' sources and run options.
+include dv/coverage/coverage.mk
 
 # Runs the checks $(2) of group $(1), $(3) at a time, then sums them
 define run_group
@@ -140,6 +144,22 @@ run-test-%:
 	@$(RUN_CHECK) --expect --timeout $(TEST_TIMEOUT) test $* -- $(MAKE) --no-print-directory $*
 
 # ---------------------------------------------------------------------------
+# coverage: instrumented builds, then the runs on them, then the merged report
+
+coverage:
+	@rm -rf $(CHECK_DIR)/coverage
+	$(if $(strip $(COVERAGE_BUILDS)),-@$(MAKE) --no-print-directory -k -j$(TEST_JOBS) $(COVERAGE_BUILDS))
+	$(if $(strip $(COVERAGE_RUNS)),,@CHECK_KEEP_GOING=1 $(RUN_CHECK) coverage coverage-defined -- \
+	  bash -c 'echo "no make fragment adds to COVERAGE_RUNS"; exit 1')
+	$(if $(strip $(COVERAGE_RUNS)),-@CHECK_KEEP_GOING=1 $(MAKE) --no-print-directory -k -j$(TEST_JOBS) -O \
+	  $(addprefix run-coverage-,$(COVERAGE_RUNS)))
+	$(if $(strip $(COVERAGE_REPORTS)),-@CHECK_KEEP_GOING=1 $(MAKE) --no-print-directory -k $(COVERAGE_REPORTS))
+	@$(RUN_CHECK) --sum coverage
+
+run-coverage-%:
+	@$(RUN_CHECK) --expect --timeout $(TEST_TIMEOUT) coverage $* -- $(MAKE) --no-print-directory $*
+
+# ---------------------------------------------------------------------------
 # elab: synthesis reads the whole design and refuses latches, combinational
 # loops, undriven and multiply driven nets
 
@@ -198,7 +218,6 @@ endef
 
 $(eval $(call outside_ci,correction,CORRECTION_RUNS))
 $(eval $(call outside_ci,model,MODEL_RUNS))
-$(eval $(call outside_ci,coverage,COVERAGE_RUNS))
 $(eval $(call outside_ci,formal,FORMAL_RUNS))
 $(eval $(call outside_ci,pnr,PNR_RUNS))
 

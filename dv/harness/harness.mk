@@ -74,6 +74,7 @@ $(HARNESS_BUILD)/tp%/verilated.stamp: $(HARNESS_RTL) $(HARNESS_SRC)/harness.vlt 
 	  --hierarchical --hierarchical-threads 1 -MAKEFLAGS "$(HARNESS_OPT)" \
 	  -Wno-fatal -Wno-lint -Wno-style -Mdir $(@D)/obj -o $(abspath $(@D))/Vcyb_sdfec_top \
 	  -I$(abspath $(dir $(HARNESS_LIST))) $(HARNESS_SRC)/harness.vlt -F $(HARNESS_LIST) \
+	  $(HARNESS_COVERAGE_FLAGS_tp$*) \
 	  -CFLAGS "-std=c++17 -DTP_LANES=$* -I$(abspath $(HARNESS_SRC)) -I$(abspath $(HARNESS_MODEL))" \
 	  -LDFLAGS "$(abspath $(HARNESS_MODEL_LIB))" \
 	  $(abspath $(HARNESS_SRCS)) >$(@D)/build.log 2>&1 \
@@ -89,9 +90,11 @@ $(HARNESS_BUILD)/tp%/Vcyb_sdfec_top: $(HARNESS_BUILD)/tp%/verilated.stamp $(HARN
 
 harness-build: $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top
 
-# each test is a target that prints "PASS <name>" or "FAIL <name>"
+# each test is a target that prints "PASS <name>" or "FAIL <name>". The
+# coverage fragment, where it is included, instruments the TP_LANES = 4 build
+# and names each test's coverage data.
 $(HARNESS_TESTS): %: $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top
-	@$< +test=$@ +seed=$(HARNESS_SEED)
+	@$(HARNESS_COVERAGE_ENV) $< +test=$@ +seed=$(HARNESS_SEED)
 
 top_commit_1000 top_counters_long: %: $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top
 	@$< +test=$@ +seed=$(HARNESS_SEED)

@@ -1,0 +1,138 @@
+# Line, branch and cover point coverage of the RTL
+#
+# Each run below is a check of its own, and so are the three figures of the
+# merged report.
+
+COV_BUILD := $(BUILD_DIR)/coverage
+COV_SRC := dv/coverage
+COV_DATA := $(COV_BUILD)/data
+COV_REPORT := $(COV_BUILD)/report
+COV_SCRIPT := $(COV_SRC)/coverage_report.py
+COV_EXCLUSIONS := $(COV_SRC)/exclusions.txt
+COV_FLAGS := --coverage-line --coverage-user -CFLAGS -I$(abspath $(COV_SRC))
+
+# cover point modules, each bound into its unit
+cov_binds = $(addprefix $(COV_SRC)/,$(addsuffix _cover.sv,$(1)))
+COV_BINDS_TOP := $(call cov_binds,cyb_sdfec cyb_ctrl cyb_ingress cyb_soft_stage cyb_hiho)
+
+# ---------------------------------------------------------------------------
+# top level at TP_LANES = 4
+#
+# make test runs the top-level tests on the harness's own build at TP_LANES =
+# 4, which gets the counters and the cover points here, and each test writes
+# its data where the coverage group looks for it. A mutant run builds from a
+# modified copy of the RTL and needs no counters, so only the shipped RTL is
+# instrumented.
+
+COV_TOP := $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top
+
+ifeq ($(RTL_DIR),rtl)
+HARNESS_COVERAGE_FLAGS_tp4 = $(COV_FLAGS) $(COV_BINDS_TOP)
+HARNESS_COVERAGE_ENV = CYB_COVERAGE_PREFIX=$(abspath $(COV_DATA))/cov_$@
+$(HARNESS_BUILD)/tp4/verilated.stamp: $(COV_BINDS_TOP) $(COV_SRC)/coverage_dump.h
+endif
+
+# A test's data from make test is reused when it is newer than the build and
+# the test passed there. Otherwise the test runs here.
+COV_TOP_RUNS := $(addprefix cov_,$(HARNESS_TESTS))
+$(COV_TOP_RUNS): cov_%:
+	@if [[ -n $$(find $(COV_DATA) -name '$@.*.dat' -newer $(COV_TOP) 2>/dev/null) ]] && \
+	    grep -qx PASS $(CHECK_DIR)/test/$*.result 2>/dev/null; then \
+	  echo "data of make test, $$(ls $(COV_DATA)/$@.*.dat | wc -l) file(s)"; echo "PASS $@"; \
+	else \
+	  if $(MAKE) --no-print-directory $* && ls $(COV_DATA)/$@.*.dat >/dev/null 2>&1; then \
+	    echo "PASS $@"; else echo "FAIL $@"; exit 1; fi; \
+	fi
+
+# ---------------------------------------------------------------------------
+# unit tests, each on one instrumented build of its testbench
+
+COV_VERILATOR = $(VERILATOR) --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+	-Wno-style -j $(JOBS) $(COV_FLAGS) +incdir+$(RTL_DIR)
+
+# $(1) build folder; the build log and its time go there
+cov_build_log = >$(1)/build.log 2>&1 || { tail -n 30 $(1)/build.log; exit 1; }
+cov_timed = /usr/bin/time -v -o $(1)/build.time
+
+COV_CTRL := $(COV_BUILD)/ctrl/sim
+$(COV_CTRL): $(CTRL_RTL) $(CTRL_DIR)/ctrl_bench.sv $(CTRL_DIR)/tb_cyb_ctrl.sv \
+    $(call cov_binds,cyb_ctrl)
+	@mkdir -p $(@D)
+	@$(call cov_timed,$(@D)) $(COV_VERILATOR) --binary --timing --timescale 1ns/1ps \
+	  -I$(CTRL_DIR) -GTP_LANES=93 --top-module tb_cyb_ctrl --Mdir $(@D)/obj -o $(abspath $@) \
+	  $(CTRL_RTL) $(CTRL_DIR)/ctrl_bench.sv $(CTRL_DIR)/tb_cyb_ctrl.sv \
+	  $(call cov_binds,cyb_ctrl) $(call cov_build_log,$(@D))
+
+COV_FRONT := $(COV_BUILD)/front/sim
+$(COV_FRONT): $(FRONT_SOURCES) $(call cov_binds,cyb_ingress)
+	@mkdir -p $(@D)
+	@$(call cov_timed,$(@D)) $(COV_VERILATOR) --binary --timing --top-module tb_front \
+	  -CFLAGS -O2 --Mdir $(@D)/obj -o $(abspath $@) $(FRONT_SOURCES) \
+	  $(call cov_binds,cyb_ingress) $(call cov_build_log,$(@D))
+
+COV_HIHO := $(COV_BUILD)/hiho/sim
+$(COV_HIHO): $(HIHO_RTL) $(HIHO_SRC)/tb_hiho.sv $(HIHO_SRC)/tb_hiho.cpp $(MODEL_LIB) \
+    $(call cov_binds,cyb_hiho) $(COV_SRC)/coverage_dump.h
+	@mkdir -p $(@D)
+	@$(call cov_timed,$(@D)) $(COV_VERILATOR) --cc --exe --build --top-module tb_hiho -GSTAGE=0 \
+	  -CFLAGS "-O0 -std=c++17 -I$(abspath dv/model)" -LDFLAGS "$(abspath $(MODEL_LIB))" \
+	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Mdir $(@D)/obj -o $(abspath $@) \
+	  $(HIHO_RTL) $(HIHO_SRC)/tb_hiho.sv $(call cov_binds,cyb_hiho) \
+	  $(abspath $(HIHO_SRC)/tb_hiho.cpp) $(call cov_build_log,$(@D))
+
+COV_LANE := $(COV_BUILD)/lane/sim
+$(COV_LANE): $(BCH_RTL) $(BCH_TB)/tb_bch_lane.cpp $(BCH_DEPS) $(COV_SRC)/coverage_dump.h
+	@mkdir -p $(@D)
+	@$(call cov_timed,$(@D)) $(COV_VERILATOR) --cc --exe --build --top-module cyb_bch_lane \
+	  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/model) -I$(abspath $(BCH_TB))" \
+	  -Mdir $(@D)/obj -o $(abspath $@) $(BCH_RTL) \
+	  $(abspath $(BCH_TB)/tb_bch_lane.cpp $(BCH_MODEL_SRC)) $(call cov_build_log,$(@D))
+
+COVERAGE_BUILDS += $(COV_TOP) $(COV_CTRL) $(COV_FRONT) $(COV_HIHO) $(COV_LANE)
+
+# ---------------------------------------------------------------------------
+# runs
+
+# $(1) check name, $(2) command. The run passes when the command exits 0 and
+# prints no FAIL line; each run writes $(COV_DATA)/<check>.<n>.dat.
+define cov_run
+	@mkdir -p $(COV_DATA)
+	@rm -f $(COV_DATA)/$(1).*.dat
+	@CYB_COVERAGE_PREFIX=$(abspath $(COV_DATA))/$(1) $(2) >$(COV_DATA)/$(1).log 2>&1; \
+	  status=$$?; tail -n 3 $(COV_DATA)/$(1).log; \
+	  if [[ $$status -eq 0 ]] && ! grep -q '^FAIL' $(COV_DATA)/$(1).log; then \
+	    echo "PASS $(1)"; else echo "FAIL $(1)"; exit 1; fi
+endef
+
+COV_HIHO_RUNS := $(addprefix cov_hiho_,$(HIHO_CASES))
+$(COV_HIHO_RUNS): cov_hiho_%:
+	$(call cov_run,$@,$(COV_HIHO) --case $* --name $@ --seed $(HIHO_SEED) \
+	  +verilator+rand+reset+2 +verilator+seed+$(HIHO_SEED))
+
+COV_FRONT_RUNS := $(addprefix cov_front_unit_s,$(FRONT_SEEDS))
+$(COV_FRONT_RUNS): cov_front_unit_s%:
+	$(call cov_run,$@,$(COV_FRONT) +seed=$* \
+	  +verilator+coverage+file+$(COV_DATA)/$@.0.dat)
+
+cov_ctrl_unit:
+	$(call cov_run,$@,$(COV_CTRL) +seed=$(CTRL_SEED) +verilator+seed+$(CTRL_SEED) \
+	  +verilator+rand+reset+2 +verilator+coverage+file+$(COV_DATA)/$@.0.dat)
+
+cov_bch_lane:
+	$(call cov_run,$@,$(COV_LANE) $(BCH_RUN_ARGS))
+
+COVERAGE_RUNS += $(COV_TOP_RUNS) $(COV_HIHO_RUNS) $(COV_FRONT_RUNS) cov_ctrl_unit cov_bch_lane
+
+.PHONY: $(COVERAGE_RUNS) coverage-merge coverage-lines coverage-branches coverage-points
+
+# ---------------------------------------------------------------------------
+# merged report: per-module figures, cover points and an annotated listing
+
+coverage-merge:
+	@$(RUN_CHECK) coverage $@ -- $(PYTHON) $(COV_SCRIPT) merge --data $(COV_DATA) \
+	  --out $(COV_REPORT) --rtl $(RTL_DIR) --exclusions $(COV_EXCLUSIONS) $(COVERAGE_RUNS)
+
+coverage-lines coverage-branches coverage-points: coverage-%: coverage-merge
+	@$(RUN_CHECK) coverage $@ -- $(PYTHON) $(COV_SCRIPT) check $* --out $(COV_REPORT)
+
+COVERAGE_REPORTS += coverage-lines coverage-branches coverage-points
