@@ -66,8 +66,23 @@ def source_lines(point):
 
 # exclusions
 
+def function_lines(path, name):
+    """First and last line of a function, found in the source so that the
+    exclusion follows the function when lines above it change."""
+    with open(path, encoding="utf-8") as source:
+        text = source.read().splitlines()
+    start = re.compile(r"\bfunction\b.*\b" + re.escape(name) + r"\s*\(")
+    for number, line in enumerate(text, 1):
+        if start.search(line):
+            for end, later in enumerate(text[number - 1:], number):
+                if re.match(r"\s*endfunction\b", later):
+                    return number, end
+    raise ReportError(f"no function {name} in {path}")
+
+
 def read_exclusions(path):
-    """Each line: file PATH REASON, lines PATH FIRST[-LAST] REASON, or point NAME REASON."""
+    """Each line: file PATH REASON, lines PATH FIRST[-LAST] REASON,
+    function PATH NAME REASON, or point NAME REASON."""
     rules = []
     with open(path, encoding="utf-8") as rules_file:
         for number, line in enumerate(rules_file, 1):
@@ -76,7 +91,7 @@ def read_exclusions(path):
                 continue
             words = text.split()
             kind = words[0]
-            need = {"file": 3, "point": 3, "lines": 4}.get(kind)
+            need = {"file": 3, "point": 3, "lines": 4, "function": 4}.get(kind)
             if need is None or len(words) < need:
                 raise ReportError(f"{path}:{number}: unparsed exclusion: {text}")
             rule = {"kind": kind, "where": f"{path}:{number}", "used": False}
@@ -87,6 +102,11 @@ def read_exclusions(path):
                 rule["file"] = os.path.normpath(words[1])
                 rule["first"] = int(match[1])
                 rule["last"] = int(match[2] or match[1])
+                rule["reason"] = " ".join(words[3:])
+            elif kind == "function":
+                rule["kind"] = "lines"
+                rule["file"] = os.path.normpath(words[1])
+                rule["first"], rule["last"] = function_lines(words[1], words[2])
                 rule["reason"] = " ".join(words[3:])
             else:
                 rule["target"] = os.path.normpath(words[1]) if kind == "file" else words[1]
