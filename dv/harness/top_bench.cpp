@@ -129,11 +129,13 @@ Bench::Bench(const BenchOptions& options)
   dut_.reset(new Dut(context_.get()));
 }
 
+// The counters are written before final(), which frees the separately
+// Verilated units' models and with them their counters.
 Bench::~Bench() {
-  dut_->final();
 #if VM_COVERAGE
   coverage_dump(context_.get());
 #endif
+  dut_->final();
 }
 
 bool Bench::datapath_in_reset() const {
