@@ -80,9 +80,26 @@ def function_lines(path, name):
     raise ReportError(f"no function {name} in {path}")
 
 
+def checker_lines(path):
+    """Line ranges of the file's `ifndef SYNTHESIS blocks."""
+    with open(path, encoding="utf-8") as source:
+        text = source.read().splitlines()
+    ranges = []
+    first = None
+    for number, line in enumerate(text, 1):
+        if re.match(r"\s*`ifndef\s+SYNTHESIS\b", line):
+            first = number
+        elif first and re.match(r"\s*`(endif|else)\b", line):
+            ranges.append((first, number))
+            first = None
+    if not ranges:
+        raise ReportError(f"no `ifndef SYNTHESIS block in {path}")
+    return ranges
+
+
 def read_exclusions(path):
     """Each line: file PATH REASON, lines PATH FIRST[-LAST] REASON,
-    function PATH NAME REASON, or point NAME REASON."""
+    function PATH NAME REASON, checkers PATH REASON, or point NAME REASON."""
     rules = []
     with open(path, encoding="utf-8") as rules_file:
         for number, line in enumerate(rules_file, 1):
@@ -91,7 +108,7 @@ def read_exclusions(path):
                 continue
             words = text.split()
             kind = words[0]
-            need = {"file": 3, "point": 3, "lines": 4, "function": 4}.get(kind)
+            need = {"file": 3, "point": 3, "lines": 4, "function": 4, "checkers": 3}.get(kind)
             if need is None or len(words) < need:
                 raise ReportError(f"{path}:{number}: unparsed exclusion: {text}")
             rule = {"kind": kind, "where": f"{path}:{number}", "used": False}
@@ -103,6 +120,12 @@ def read_exclusions(path):
                 rule["first"] = int(match[1])
                 rule["last"] = int(match[2] or match[1])
                 rule["reason"] = " ".join(words[3:])
+            elif kind == "checkers":
+                for first, last in checker_lines(words[1]):
+                    rules.append({"kind": "lines", "where": f"{path}:{number}", "used": False,
+                                  "file": os.path.normpath(words[1]), "first": first,
+                                  "last": last, "reason": " ".join(words[2:])})
+                continue
             elif kind == "function":
                 rule["kind"] = "lines"
                 rule["file"] = os.path.normpath(words[1])
@@ -221,6 +244,8 @@ def merge(args):
             "lines": [sum(line_hits.values()), len(line_hits)],
             "branches": [sum(arm_hits.values()), len(arm_hits)],
             "missed_lines": sorted(line for line, hit in line_hits.items() if not hit),
+            "missed_branches": sorted(f"{line}:{arm}" for (line, _, arm), hit in arm_hits.items()
+                                      if not hit),
         }
         summary["modules"].append(row)
         total = [a + b for a, b in zip(total, row["lines"] + row["branches"])]
@@ -234,7 +259,8 @@ def merge(args):
             "excluded": rule["reason"] if rule else None,
         })
 
-    stale = [rule["where"] for rule in rules if not rule["used"]]
+    used = {rule["where"] for rule in rules if rule["used"]}
+    stale = sorted({rule["where"] for rule in rules} - used)
     if stale:
         raise ReportError("exclusions that match nothing: " + " ".join(stale))
 
