@@ -28,7 +28,8 @@ COV_TOP := $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top
 
 ifeq ($(RTL_DIR),rtl)
 HARNESS_COVERAGE_FLAGS_tp4 = $(COV_FLAGS) $(COV_BINDS_TOP)
-HARNESS_COVERAGE_ENV = CYB_COVERAGE_PREFIX=$(abspath $(COV_DATA))/cov_$@
+HARNESS_COVERAGE_ENV = mkdir -p $(COV_DATA) && rm -f $(COV_DATA)/cov_$@.*.dat && \
+	CYB_COVERAGE_PREFIX=$(abspath $(COV_DATA))/cov_$@
 $(HARNESS_BUILD)/tp4/verilated.stamp: $(COV_BINDS_TOP) $(COV_SRC)/coverage_dump.h
 endif
 
