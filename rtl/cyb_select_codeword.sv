@@ -110,7 +110,8 @@ module cyb_select_codeword
   } lane_t;
 
   // The lane leaves unused locators zero, in any of the four places, and
-  // zero is no locator.
+  // zero is no locator. The reliability of a correction is looked up beside
+  // the LRP compare and masked by keep in tick 2, so the two stay parallel.
   lane_t [LANES-1:0] lane_d;
   lane_t [LANES-1:0] lane_q;
 
@@ -135,7 +136,7 @@ module cyb_select_codeword
           end
         end
         lane.flips.keep[j] = used && !hit;
-        lane.corr_mag[j]   = lane.flips.keep[j] ? mag_by_loc[result_i[k].loc[j]] : '0;
+        lane.corr_mag[j]   = mag_by_loc[result_i[k].loc[j]];
       end
       // A correction on a flipped LRP cancels the flip.
       lane.flips.lrp_flips = cyb_pattern_pkg::PATTERN[k] ^ lrp_hits;
@@ -149,10 +150,9 @@ module cyb_select_codeword
     lrp_mag_q <= lrp_mag_d;
   end
 
-  // Tick 2: metrics
+  // Tick 2: metrics and the first tree level
 
-  candidate_t [LANES-1:0] leaf_d;
-  candidate_t [LANES-1:0] leaf_q;
+  candidate_t [LANES-1:0] leaf;
 
   for (genvar k = 0; k < LANES; k++) begin : g_metric
     metric_t metric;
@@ -162,52 +162,60 @@ module cyb_select_codeword
       for (int unsigned i = 0; i < LRP_NUM; i++) begin
         if (lane_q[k].flips.lrp_flips[i]) metric += metric_t'(lrp_mag_q[i]);
       end
-      for (int unsigned j = 0; j < BCH_T; j++) metric += metric_t'(lane_q[k].corr_mag[j]);
+      for (int unsigned j = 0; j < BCH_T; j++) begin
+        if (lane_q[k].flips.keep[j]) metric += metric_t'(lane_q[k].corr_mag[j]);
+      end
     end
 
-    assign leaf_d[k] = candidate_t'{
+    assign leaf[k] = candidate_t'{
             valid: lane_q[k].valid,
             metric: metric,
             flips: lane_q[k].flips
         };
   end
 
-  always_ff @(posedge clk_i) begin
-    leaf_q <= leaf_d;
-  end
-
-  // Ticks 3 to 5: best and competitor
+  // Ticks 3 to 5: rest of the tree, best and competitor
   //
   // Every valid candidate is a codeword, and two codewords differ in at least
   // 9 positions. Two flip sets with equal LRP parts differ in at most the 8
   // corrections off the LRPs, so they are equal exactly when the LRP parts
   // are. The tree therefore compares flip sets by their 8-bit LRP masks.
 
+  // a comes before b; on equal metrics only when ties go to a
+  function automatic logic precedes(input candidate_t a, input candidate_t b, input logic ties);
+    return !b.valid || (a.valid && (ties ? a.metric <= b.metric : a.metric < b.metric));
+  endfunction
+
+  // The competitor is the winner's second or the loser's best or second, so
+  // all four comparisons run side by side with the one for the best. On equal
+  // metrics the candidate from the left, lower lanes, comes first.
   function automatic leader_t combine(input leader_t left, input leader_t right);
-    logic       left_wins;
-    logic       same_set;
-    logic       second_first;
-    candidate_t winner_second;
-    candidate_t loser;
-    leader_t    result;
+    logic    left_wins;
+    logic    same_set;
+    logic    second_first;
+    leader_t result;
 
-    left_wins = !right.best.valid || (left.best.valid && left.best.metric <= right.best.metric);
-    same_set = left.best.flips.lrp_flips == right.best.flips.lrp_flips;
-    winner_second = left_wins ? left.second : right.second;
-    if (left_wins) loser = same_set ? right.second : right.best;
-    else loser = same_set ? left.second : left.best;
+    left_wins = precedes(left.best, right.best, 1'b1);
+    same_set  = left.best.flips.lrp_flips == right.best.flips.lrp_flips;
 
-    // On equal metrics the candidate from the left, lower lanes, comes first.
-    second_first = !loser.valid || (winner_second.valid &&
-        (left_wins ? winner_second.metric <= loser.metric : winner_second.metric < loser.metric));
-
-    result.best = left_wins ? left.best : right.best;
-    result.second = second_first ? winner_second : loser;
+    if (left_wins) begin
+      second_first = same_set ? precedes(left.second, right.second, 1'b1) :
+          precedes(left.second, right.best, 1'b1);
+      result.best = left.best;
+      result.second = second_first ? left.second : same_set ? right.second : right.best;
+    end else begin
+      second_first = same_set ? precedes(right.second, left.second, 1'b0) :
+          precedes(right.second, left.best, 1'b0);
+      result.best = right.best;
+      result.second = second_first ? right.second : same_set ? left.second : left.best;
+    end
     return result;
   endfunction
 
+  // Level 1 closes tick 2, and the remaining levels share ticks 3 to 5.
   localparam int unsigned TREE_LEVELS = ($clog2(LANES) < D_BEST) ? D_BEST : $clog2(LANES);
-  localparam int unsigned CUT_FIRST = (TREE_LEVELS + 2) / 3;
+  localparam int unsigned CUT_LEAVES = 1;
+  localparam int unsigned CUT_FIRST = CUT_LEAVES + (TREE_LEVELS - CUT_LEAVES + 2) / 3;
   localparam int unsigned CUT_SECOND = CUT_FIRST + (TREE_LEVELS - CUT_FIRST + 1) / 2;
 
   function automatic int unsigned leaders_at(input int unsigned level);
@@ -222,7 +230,7 @@ module cyb_select_codeword
 
     if (level == 0) begin : g_leaves
       for (genvar k = 0; k < LANES; k++) begin : g_leaf
-        assign leaders_d[k] = leader_t'{best: leaf_q[k], second: '0};
+        assign leaders_d[k] = leader_t'{best: leaf[k], second: '0};
       end
     end else begin : g_nodes
       localparam int unsigned PREVIOUS = leaders_at(level - 1);
@@ -237,7 +245,7 @@ module cyb_select_codeword
       end
     end
 
-    if (level == CUT_FIRST || level == CUT_SECOND) begin : g_register
+    if (level == CUT_LEAVES || level == CUT_FIRST || level == CUT_SECOND) begin : g_register
       always_ff @(posedge clk_i) begin
         leaders <= leaders_d;
       end
