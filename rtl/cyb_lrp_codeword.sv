@@ -33,16 +33,33 @@ module cyb_lrp_codeword
   logic [CW_LEN-1:0] hd_q          [LATENCY];
   logic              chain_start_q;
 
+  // This is soft_input() of the package, saturated and split into sign and
+  // magnitude. We form -sum beside sum from the complemented product, which
+  // keeps the negation off the end of the saturation.
+  function automatic logic [MAG_W:0] soft_split(input llr_t llr, input ext_t ext,
+                                                input alpha_t alpha);
+    soft_sum_t prod;
+    soft_sum_t sum;
+    soft_sum_t neg;
+    logic      negative;
+    mag_t      mag;
+
+    prod = soft_sum_t'(ext) * soft_sum_t'({1'b0, alpha});
+    sum = ((prod + soft_sum_t'(8)) >>> ALPHA_FRAC) + soft_sum_t'(llr);
+    neg = ((~prod + soft_sum_t'(8)) >>> ALPHA_FRAC) - soft_sum_t'(llr);
+    negative = sum < 0;
+    if (negative) mag = (neg > soft_sum_t'(LLR_LIMIT)) ? mag_t'(LLR_LIMIT) : mag_t'(neg);
+    else mag = (sum > soft_sum_t'(LLR_LIMIT)) ? mag_t'(LLR_LIMIT) : mag_t'(sum);
+    return {negative, mag};
+  endfunction
+
   always_comb begin
     for (int unsigned p = 0; p < CW_LEN; p++) begin
-      llr_t r;
-      r = soft_input(llr_sat(llr_i[p]), ext_i[p], alpha_i);
       if (chain_start_i && p < CW_HALF) begin
         hd_d[p]  = 1'b0;
         mag_d[p] = KNOWN_ZERO_MAG;
       end else begin
-        hd_d[p]  = r[LLR_W-1];
-        mag_d[p] = r[LLR_W-1] ? mag_t'(-r) : mag_t'(r);
+        {hd_d[p], mag_d[p]} = soft_split(llr_sat(llr_i[p]), ext_i[p], alpha_i);
       end
     end
   end

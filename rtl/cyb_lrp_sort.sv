@@ -3,7 +3,7 @@
 // Each aligned block of 8 positions is sorted by (reliability, position),
 // then sorted lists are merged pairwise, each merge keeping the best 8, until
 // one list is left. Excluded positions sort after every other one. The
-// network is cut by registers into D_LRP ticks of at most 8 compare levels.
+// network is cut by registers into D_LRP ticks of 6 compare levels each.
 
 module cyb_lrp_sort
   import cyb_pkg::*;
@@ -26,8 +26,11 @@ module cyb_lrp_sort
   localparam int unsigned NUM_MERGES = $clog2(NUM_BLOCKS);
 
   // Level 0 sorts the blocks (6 compare levels), each later level is one
-  // merge (4 compare levels). Registers follow levels 0, 2, 4, 5 and 6.
-  localparam logic [NUM_MERGES:0] REGISTER_AFTER = 7'b111_0101;
+  // merge (4 compare levels). Registers follow levels 0, 3 and 6 and cut the
+  // merges of levels 2 and 5 after their second compare level.
+  localparam logic [NUM_MERGES:0] REGISTER_AFTER = 7'b100_1001;
+  localparam logic [NUM_MERGES:0] REGISTER_INSIDE = 7'b010_0100;
+  localparam int unsigned INSIDE_CUT = 2;
 
   function automatic int unsigned lists_at(input int unsigned level);
     return (NUM_BLOCKS + (1 << level) - 1) >> level;
@@ -89,6 +92,7 @@ module cyb_lrp_sort
         if (2 * m + 1 < PREVIOUS) begin : g_pair
           list_t low;
           list_t high;
+          list_t cut;
           list_t [MERGE_LEVELS-1:0] stage;
 
           assign low  = g_level[level-1].lists[2*m];
@@ -99,16 +103,40 @@ module cyb_lrp_sort
           for (genvar i = 0; i < LRP_NUM; i++) begin : g_minimum
             assign stage[0][i] = exchange(low[i], high[LRP_NUM-1-i], 1'b1);
           end
+
+          if (REGISTER_INSIDE[level]) begin : g_cut
+            always_ff @(posedge clk_i) begin
+              cut <= stage[INSIDE_CUT-1];
+            end
+          end else begin : g_through
+            assign cut = stage[INSIDE_CUT-1];
+          end
+
           for (genvar s = 1; s < MERGE_LEVELS; s++) begin : g_clean
             localparam int unsigned DISTANCE = LRP_NUM >> s;
+            list_t source;
+            if (s == INSIDE_CUT) begin : g_from_cut
+              assign source = cut;
+            end else begin : g_from_stage
+              assign source = stage[s-1];
+            end
             for (genvar i = 0; i < LRP_NUM; i++) begin : g_entry
               localparam int unsigned J = i ^ DISTANCE;
-              assign stage[s][i] = exchange(stage[s-1][i], stage[s-1][J], i < J);
+              assign stage[s][i] = exchange(source[i], source[J], i < J);
             end
           end
           assign lists_d[m] = stage[MERGE_LEVELS-1];
         end else begin : g_single
-          assign lists_d[m] = g_level[level-1].lists[2*m];
+          // A list without a partner waits out the cut of its level.
+          if (REGISTER_INSIDE[level]) begin : g_cut
+            list_t held;
+            always_ff @(posedge clk_i) begin
+              held <= g_level[level-1].lists[2*m];
+            end
+            assign lists_d[m] = held;
+          end else begin : g_through
+            assign lists_d[m] = g_level[level-1].lists[2*m];
+          end
         end
       end
     end
@@ -126,7 +154,11 @@ module cyb_lrp_sort
     assign lrp_pos_o[i] = g_level[NUM_MERGES].lists[0][i].pos;
   end
 
-  if (NUM_MERGES != 6 || $countones(REGISTER_AFTER) != D_LRP) begin : g_depth_check
+  if (NUM_MERGES != 6 || $countones(
+          REGISTER_AFTER
+      ) + $countones(
+          REGISTER_INSIDE
+      ) != D_LRP || (REGISTER_AFTER & REGISTER_INSIDE) != '0) begin : g_depth_check
     $error("cyb_lrp_sort: register plan does not match D_LRP");
   end
 
