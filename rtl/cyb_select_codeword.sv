@@ -182,8 +182,9 @@ module cyb_select_codeword
   // are. The tree therefore compares flip sets by their 8-bit LRP masks.
 
   // a comes before b; on equal metrics only when ties go to a
-  function automatic logic precedes(input candidate_t a, input candidate_t b, input logic ties);
-    return !b.valid || (a.valid && (ties ? a.metric <= b.metric : a.metric < b.metric));
+  function automatic logic precedes(input logic a_valid, input metric_t a_metric,
+                                    input logic b_valid, input metric_t b_metric, input logic ties);
+    return !b_valid || (a_valid && (ties ? a_metric <= b_metric : a_metric < b_metric));
   endfunction
 
   // The competitor is the winner's second or the loser's best or second, so
@@ -192,21 +193,34 @@ module cyb_select_codeword
   function automatic leader_t combine(input leader_t left, input leader_t right);
     logic    left_wins;
     logic    same_set;
+    logic    left_over_second;
+    logic    left_over_best;
+    logic    right_over_second;
+    logic    right_over_best;
     logic    second_first;
     leader_t result;
 
-    left_wins = precedes(left.best, right.best, 1'b1);
-    same_set  = left.best.flips.lrp_flips == right.best.flips.lrp_flips;
+    left_wins =
+        precedes(left.best.valid, left.best.metric, right.best.valid, right.best.metric, 1'b1);
+    same_set = left.best.flips.lrp_flips == right.best.flips.lrp_flips;
+
+    // the second of either side against the other side's second and best
+    left_over_second = precedes(left.second.valid, left.second.metric, right.second.valid,
+                                right.second.metric, 1'b1);
+    left_over_best =
+        precedes(left.second.valid, left.second.metric, right.best.valid, right.best.metric, 1'b1);
+    right_over_second = precedes(right.second.valid, right.second.metric, left.second.valid,
+                                 left.second.metric, 1'b0);
+    right_over_best =
+        precedes(right.second.valid, right.second.metric, left.best.valid, left.best.metric, 1'b0);
 
     if (left_wins) begin
-      second_first = same_set ? precedes(left.second, right.second, 1'b1) :
-          precedes(left.second, right.best, 1'b1);
-      result.best = left.best;
+      second_first  = same_set ? left_over_second : left_over_best;
+      result.best   = left.best;
       result.second = second_first ? left.second : same_set ? right.second : right.best;
     end else begin
-      second_first = same_set ? precedes(right.second, left.second, 1'b0) :
-          precedes(right.second, left.best, 1'b0);
-      result.best = right.best;
+      second_first  = same_set ? right_over_second : right_over_best;
+      result.best   = right.best;
       result.second = second_first ? right.second : same_set ? left.second : left.best;
     end
     return result;
