@@ -8,7 +8,9 @@ module cyb_hiho_cover
     input logic                          clk_i,
     input logic                          rst_ni,
     input logic                          active_out,
-    input bch_result_t [CW_PER_TICK-1:0] result
+    input bch_result_t [CW_PER_TICK-1:0] result,
+    input logic        [CW_PER_TICK-1:0] decoded,
+    input logic        [CW_PER_TICK-1:0] guard_hit
 );
 
   logic [CW_PER_TICK-1:0] zero_syndrome;
@@ -27,6 +29,7 @@ module cyb_hiho_cover
   `CYB_COVER(outcome_zero_syndrome, |zero_syndrome, clk_i, rst_ni)
   `CYB_COVER(outcome_corrected, |corrected, clk_i, rst_ni)
   `CYB_COVER(outcome_failed, |failed, clk_i, rst_ni)
+  `CYB_COVER(outcome_guarded, |(decoded & guard_hit), clk_i, rst_ni)
 
 endmodule
 
@@ -34,5 +37,7 @@ bind cyb_hiho cyb_hiho_cover u_coverage (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .active_out(active_out),
-    .result    (result)
+    .result    (result),
+    .decoded   (decoded),
+    .guard_hit (guard_hit)
 );
