@@ -54,7 +54,6 @@ CORRECTION_RUNS :=
 MODEL_RUNS :=
 COVERAGE_RUNS :=
 FORMAL_RUNS :=
-PNR_RUNS :=
 -include $(sort $(wildcard dv/model/model.mk dv/harness/harness.mk dv/unit/*/unit.mk dv/formal/formal.mk))
 
 # Runs the checks $(2) of group $(1), $(3) at a time, then sums them
@@ -65,7 +64,7 @@ define run_group
 endef
 
 .PHONY: lint test elab synth format
-.PHONY: correction model coverage formal pnr mutants tool-versions clean
+.PHONY: correction model coverage formal pnr pnr-table mutants tool-versions clean
 
 # ---------------------------------------------------------------------------
 # lint
@@ -200,7 +199,47 @@ $(eval $(call outside_ci,correction,CORRECTION_RUNS))
 $(eval $(call outside_ci,model,MODEL_RUNS))
 $(eval $(call outside_ci,coverage,COVERAGE_RUNS))
 $(eval $(call outside_ci,formal,FORMAL_RUNS))
-$(eval $(call outside_ci,pnr,PNR_RUNS))
+
+# ---------------------------------------------------------------------------
+# pnr: each unit synthesized, laid out, checked and proved equal to its RTL,
+# one layout at a time. Units past 40,000 cells are laid out at a reduced
+# size (PNR_PARAMS_<unit>), and the README lists those sizes.
+
+PNR_UNITS := cyb_ctrl cyb_desc_ring cyb_bch_lane cyb_egress
+PNR_DIR := $(FLOW_DIR)/pnr
+PNR_CONFIG := syn/pnr/config.mk
+PNR_CORES ?= 4
+PNR_TIMEOUT ?= 5400
+EQUIV_TIMEOUT ?= 3600
+
+# Each unit's checks form a group of their own, so make pnr-<unit> stands
+# alone and make pnr sums them all.
+pnr:
+	-@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_UNITS))
+	@$(MAKE) --no-print-directory pnr-table
+	@$(RUN_CHECK) --sum $(addprefix pnr-,$(PNR_UNITS))
+
+pnr-table:
+	@printf 'unit\tsize\tcells\tsetup_wns_wc\tsetup_tns_wc\thold_wns_wc\thold_tns_wc\tsetup_wns_bc\tsetup_tns_bc\thold_wns_bc\thold_tns_bc\tdrc\tunrouted\tseconds\n' \
+	  >$(PNR_DIR)/summary.tsv
+	@cat $(foreach u,$(PNR_UNITS),$(wildcard $(PNR_DIR)/$(u)/row.tsv)) /dev/null >>$(PNR_DIR)/summary.tsv
+	@column -t -s $$'\t' $(PNR_DIR)/summary.tsv
+
+define pnr_unit
+pnr-$(1):
+	@rm -rf $(CHECK_DIR)/pnr-$(1) $(PNR_DIR)/$(1)
+	@mkdir -p $(PNR_DIR)/$(1)/synth $(PNR_DIR)/$(1)/layout
+	@CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(SYNTH_TIMEOUT) pnr-$(1) synth-$(1) -- \
+	  $$(call pnr_synth_command,$(1),$(PNR_DIR)/$(1)/synth)
+	@CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(PNR_TIMEOUT) pnr-$(1) layout-$(1) -- \
+	  $$(call layout_command,$(1),$(PNR_DIR)/$(1)/synth/$(1).v,$(PNR_DIR)/$(1)/layout)
+	@CHECK_KEEP_GOING=1 $(RUN_CHECK) pnr-$(1) signoff-$(1) -- \
+	  $$(call layout_check_command,$(1),$(PNR_DIR)/$(1))
+	@CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(EQUIV_TIMEOUT) pnr-$(1) equiv-$(1) -- \
+	  $$(call equiv_command,$(1),$(PNR_DIR)/$(1))
+	@$(RUN_CHECK) --sum pnr-$(1)
+endef
+$(foreach u,$(PNR_UNITS),$(eval $(call pnr_unit,$(u))))
 
 # mutants: each drawn fault that names its test, applied to a copy of the RTL.
 # Two run at a time with one compile job each, to stay within the shared
