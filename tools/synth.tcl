@@ -2,13 +2,14 @@
 #
 #   gatesyn tools/synth.tcl top=M out=DIR rtl=DIR files=.. libs=.. dont_use=..
 #                           sdc=.. resets=.. params=.. memory_bits=N threads=N
+#                           [stages=DIR]
 #
 # Values that hold several words are one argument each, with spaces between
 # the words. The run fails when the worst setup slack of the layout estimate
 # is negative.
 
 set settings [dict create files {} dont_use {} sdc {} resets {} params {} memory_bits {} \
-  threads 1]
+  threads 1 stages {}]
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     error "argument '$word' is not key=value"
@@ -54,7 +55,12 @@ foreach constraints $sdc {
   read_sdc $constraints
 }
 
-synthesize
+# The inner stages guide eqcheck through a proof of the netlist.
+if {$stages ne {}} {
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 
 # Reports
 report_results > [file join $out results.txt]

@@ -19,3 +19,30 @@ sim_command = poppy sim -F $(1) --top $(2) --seed $(3)
 
 # Version lines, for tools/README.rst
 tool_versions = gatesyn --version; laypnr -version; poppy --version; eqcheck --version
+
+# Synthesis for layout at the layout size, with the inner stages that guide
+# eqcheck: $(1) unit, $(2) output folder
+pnr_synth_command = gatesyn tools/synth.tcl top=$(1) out=$(2) rtl=$(RTL_DIR) \
+	"files=$(SYNTH_FILES)" "libs=$(SLOW_LIBS)" "dont_use=$(DONT_USE_CELLS)" \
+	"sdc=$(call synth_constraints,$(1))" "resets=$(call synth_resets,$(1))" \
+	"params=$(PNR_PARAMS_$(1))" "memory_bits=$(SYNTH_MEMORY_BITS_$(1))" threads=$(JOBS) \
+	stages=$(2)/stages
+
+# Layout of one unit by laypnr under the stock OpenROAD-flow-scripts:
+# $(1) unit, $(2) netlist, $(3) work folder. MAKEFLAGS is cleared so that
+# the flow's own make sees none of our variables.
+LAYPNR ?= $(shell command -v laypnr)
+layout_command = env MAKEFLAGS= /usr/bin/time -f %e -o $(3)/layout_seconds \
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) PNR_CONFIG_DIR=$(abspath $(dir $(PNR_CONFIG))) \
+	PNR_UNIT=$(1) PNR_NETLIST=$(abspath $(2)) PNR_WORK=$(abspath $(3)) \
+	PNR_UTILIZATION=$(PNR_UTILIZATION_$(1)) PNR_DENSITY=$(PNR_DENSITY_$(1)) \
+	OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES)
+
+# Sign-off check of one layout from its reports: $(1) unit, $(2) work folder
+layout_check_command = $(PYTHON) tools/pnr_check.py --unit $(1) --work $(2) \
+	--size "$(or $(PNR_PARAMS_$(1)),whole)" --table $(2)/row.tsv
+
+# Equivalence of the routed netlist and the RTL: $(1) unit, $(2) work folder
+equiv_command = tools/pnr_equiv.sh $(1) $(abspath $(2)) $(abspath $(RTL_DIR)) \
+	"$(PNR_PARAMS_$(1))" "$(abspath $(SYNTH_FILES))" "$(SLOW_LIBS)"

@@ -1,0 +1,74 @@
+#!/usr/bin/env bash
+# Proves the routed netlist of one unit equal to its RTL with eqcheck
+#
+#   pnr_equiv.sh UNIT WORK RTL "PARAMS" "FILES" "LIBS"
+#
+# Only exit 0 of eqcheck passes. eqcheck refuses inputs in its own folder,
+# so they lie in in/ below it.
+set -euo pipefail
+
+unit=$1
+work=$2
+rtl=$3
+params=$4
+files=$5
+libs=$6
+
+folder=$(realpath -m "$work/equiv")
+rm -rf "$folder"
+mkdir -p "$folder/in"
+cd "$folder"
+
+netlist=$work/layout/results/asap7/$unit/base/6_final.v
+stages=$work/synth/stages
+for input in "$netlist" "$stages"; do
+  if [[ ! -e $input ]]; then
+    echo "equiv: missing $input"
+    exit 1
+  fi
+done
+cp "$netlist" in/net.v
+cp -r "$stages" in/stages
+
+# Reference from the RTL at the layout size
+options=(--top "$unit" -I "$rtl" -y "$rtl" +libext+.sv --findings in/findings.txt -o in/ref.v)
+for param in $params; do
+  options+=(-G "$param")
+done
+for lib in $libs; do
+  options+=(--lib "$lib")
+done
+gatesyn ref "${options[@]}" $files "$rtl/$unit.sv"
+
+# Clocks of the unit. With the tick clock beside clk_i the pulse rule is off,
+# so glitches and crossings between the two go unchecked.
+clocks="'clk_i'"
+extra=""
+if grep -qE '^\s*input\s+clk_tick_i\b|\bclk_tick_i\b' in/net.v && grep -q 'clk_tick_i' "$rtl/$unit.sv"; then
+  clocks="'clk_i', 'clk_tick_i'"
+  extra="control_rule: off"
+fi
+
+liberty=$(printf "'%s', " $libs)
+cat >job.yaml <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$unit'
+verilog_design2_top: '$unit'
+liberty_files: [${liberty%, }]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: [$clocks]
+hints: ['in/stages']
+report_json: report.json
+log_file: eqcheck.log
+budget_wall_s: 3000
+$extra
+JOB
+
+status=0
+eqcheck --config job.yaml || status=$?
+echo "equiv: eqcheck exit $status"
+exit $status
