@@ -64,7 +64,7 @@ define run_group
 endef
 
 .PHONY: lint test elab synth format
-.PHONY: correction model coverage formal pnr pnr-table mutants tool-versions clean
+.PHONY: correction model coverage formal pnr pnr-table pnr-netlist-cyb_ctrl mutants tool-versions clean
 
 # ---------------------------------------------------------------------------
 # lint
@@ -215,9 +215,10 @@ EQUIV_TIMEOUT ?= 3600
 # Each unit's checks form a group of their own, so make pnr-<unit> stands
 # alone and make pnr sums them all.
 pnr:
-	-@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_UNITS))
+	@rm -rf $(CHECK_DIR)/pnr-netlist
+	-@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_UNITS)) $(PNR_NETLIST_TESTS)
 	@$(MAKE) --no-print-directory pnr-table
-	@$(RUN_CHECK) --sum $(addprefix pnr-,$(PNR_UNITS))
+	@$(RUN_CHECK) --sum $(addprefix pnr-,$(PNR_UNITS)) pnr-netlist
 
 pnr-table:
 	@printf 'unit\tsize\tcells\tsetup_wns_wc\tsetup_tns_wc\thold_wns_wc\thold_tns_wc\tsetup_wns_bc\tsetup_tns_bc\thold_wns_bc\thold_tns_bc\tdrc\tunrouted\tseconds\n' \
@@ -240,6 +241,34 @@ pnr-$(1):
 	@$(RUN_CHECK) --sum pnr-$(1)
 endef
 $(foreach u,$(PNR_UNITS),$(eval $(call pnr_unit,$(u))))
+
+# Netlist test: the synthesis netlist of cyb_ctrl, renamed and wrapped by
+# dv/netlist, runs under the unit testbench of cyb_ctrl from X with the
+# PDK's cell models. The wrapper fails the run on an unknown control output
+# after reset. The top at its reduced size is far past what the simulator
+# takes as a netlist here, so each unit's netlist runs under its own unit
+# testbench instead.
+NETLIST_DIR := $(PNR_DIR)/netlist
+NETLIST_CELLS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+	$(PLATFORM_DIR)/verilog/stdcell/empty.v
+NETLIST_SEED ?= 1
+PNR_NETLIST_TESTS := pnr-netlist-cyb_ctrl
+
+pnr-netlist-cyb_ctrl:
+	@rm -rf $(NETLIST_DIR)/cyb_ctrl
+	@mkdir -p $(NETLIST_DIR)/cyb_ctrl
+	@sed 's/^module cyb_ctrl(/module cyb_ctrl_netlist(/' $(PNR_DIR)/cyb_ctrl/synth/cyb_ctrl.v \
+	  >$(NETLIST_DIR)/cyb_ctrl/cyb_ctrl_netlist.v
+	@printf '%s\n' $(abspath $(NETLIST_CELLS)) $(abspath $(NETLIST_DIR)/cyb_ctrl/cyb_ctrl_netlist.v) \
+	  +incdir+$(abspath $(RTL_DIR)) +incdir+$(abspath dv/unit/ctrl) \
+	  $(abspath $(RTL_DIR)/cyb_pkg.sv $(RTL_DIR)/cyb_reset_sync.sv dv/netlist/cyb_ctrl_netlist.sv \
+	    dv/unit/ctrl/ctrl_bench.sv dv/unit/ctrl/tb_cyb_ctrl.sv) >$(NETLIST_DIR)/cyb_ctrl/files.f
+	@$(RUN_CHECK) --timeout $(TEST_TIMEOUT) pnr-netlist netlist-cyb_ctrl -- bash -c '\
+	  $(call netlist_sim_command,$(NETLIST_DIR)/cyb_ctrl/files.f,tb_cyb_ctrl,$(NETLIST_SEED)) \
+	    +seed=$(NETLIST_SEED) >$(NETLIST_DIR)/cyb_ctrl/run.log 2>&1; status=$$?; \
+	  grep -E "^(PASS|FAIL) " $(NETLIST_DIR)/cyb_ctrl/run.log; \
+	  [[ $$status -eq 0 ]] && grep -q "^PASS " $(NETLIST_DIR)/cyb_ctrl/run.log && \
+	    ! grep -q "^FAIL " $(NETLIST_DIR)/cyb_ctrl/run.log'
 
 # mutants: each drawn fault that names its test, applied to a copy of the RTL.
 # Two run at a time with one compile job each, to stay within the shared
