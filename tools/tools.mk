@@ -46,3 +46,7 @@ layout_check_command = $(PYTHON) tools/pnr_check.py --unit $(1) --work $(2) \
 # Equivalence of the routed netlist and the RTL: $(1) unit, $(2) work folder
 equiv_command = tools/pnr_equiv.sh $(1) $(abspath $(2)) $(abspath $(RTL_DIR)) \
 	"$(PNR_PARAMS_$(1))" "$(abspath $(SYNTH_FILES))" "$(SLOW_LIBS)"
+
+# Four-state simulation of a gate netlist, from X and with the cells'
+# timing paths and checks off: $(1) file list, $(2) top, $(3) seed
+netlist_sim_command = poppy sim -nospecify --timescale 1ns/1ps -F $(1) --top $(2) --seed $(3)
