@@ -22,12 +22,18 @@ set_clock_uncertainty -hold 10 [all_clocks]
 # neighbouring unit and 600 ps of wire at the slow corner. The minimum input
 # delay is the fastest clock-to-output of a flop with no wire, and the
 # minimum output delay is minus the hold time of the receiving flop.
+#
+# The delays refer to a virtual clock of the same period. The flow gives it
+# the arrival of the built trees at our registers as source latency, so a
+# port is timed against a neighbour whose tree is like ours. Against the
+# ideal edge of clk, every input would miss hold by the whole tree latency.
+create_clock -name clk_io -period $clock_period
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -clock clk -max 600 $data_inputs
-set_input_delay -clock clk -min 20 $data_inputs
-set_output_delay -clock clk -max 600 [all_outputs]
-set_output_delay -clock clk -min -10 [all_outputs]
+set_input_delay -clock clk_io -max 600 $data_inputs
+set_input_delay -clock clk_io -min 20 $data_inputs
+set_output_delay -clock clk_io -max 600 [all_outputs]
+set_output_delay -clock clk_io -min -10 [all_outputs]
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
