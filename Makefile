@@ -64,7 +64,7 @@ define run_group
 endef
 
 .PHONY: lint test elab synth format
-.PHONY: correction model coverage formal pnr pnr-table pnr-netlist-cyb_ctrl mutants tool-versions clean
+.PHONY: correction model coverage formal pnr pnr-table pnr-netlist-cyb_ctrl pnr-netlist-front mutants tool-versions clean
 
 # ---------------------------------------------------------------------------
 # lint
@@ -205,12 +205,24 @@ $(eval $(call outside_ci,formal,FORMAL_RUNS))
 # one layout at a time. Units past 40,000 cells are laid out at a reduced
 # size (PNR_PARAMS_<unit>), and the README lists those sizes.
 
-PNR_UNITS := cyb_ctrl cyb_desc_ring cyb_bch_lane cyb_egress
+PNR_UNITS := cyb_ctrl cyb_desc_ring cyb_bch_lane cyb_egress cyb_select_codeword
 PNR_DIR := $(FLOW_DIR)/pnr
 PNR_CONFIG := syn/pnr/config.mk
 PNR_CORES ?= 4
 PNR_TIMEOUT ?= 5400
 EQUIV_TIMEOUT ?= 3600
+
+# Reduced sizes. The selector slice with two lanes keeps its whole part for
+# the 432 positions, but its compare tree across lanes is far shallower than
+# at 93 lanes, so the full-size timing of that tree rests on make synth.
+PNR_PARAMS_cyb_select_codeword := LANES=2
+
+# The egress and the selector slice are bound by their pins (7,539 and some
+# 5,000), so their dies are sparser than the default of 50%.
+PNR_UTILIZATION_cyb_egress := 30
+PNR_DENSE_PINS_cyb_egress := 1
+PNR_UTILIZATION_cyb_select_codeword := 30
+PNR_DENSE_PINS_cyb_select_codeword := 1
 
 # Each unit's checks form a group of their own, so make pnr-<unit> stands
 # alone and make pnr sums them all.
@@ -252,7 +264,7 @@ NETLIST_DIR := $(PNR_DIR)/netlist
 NETLIST_CELLS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
 	$(PLATFORM_DIR)/verilog/stdcell/empty.v
 NETLIST_SEED ?= 1
-PNR_NETLIST_TESTS := pnr-netlist-cyb_ctrl
+PNR_NETLIST_TESTS := pnr-netlist-cyb_ctrl pnr-netlist-front
 
 pnr-netlist-cyb_ctrl:
 	@rm -rf $(NETLIST_DIR)/cyb_ctrl
@@ -269,6 +281,29 @@ pnr-netlist-cyb_ctrl:
 	  grep -E "^(PASS|FAIL) " $(NETLIST_DIR)/cyb_ctrl/run.log; \
 	  [[ $$status -eq 0 ]] && grep -q "^PASS " $(NETLIST_DIR)/cyb_ctrl/run.log && \
 	    ! grep -q "^FAIL " $(NETLIST_DIR)/cyb_ctrl/run.log'
+
+# The front units' netlists (ingress, descriptor ring, egress) run together
+# under the front testbench, synthesized here at full size. The ingress is
+# not laid out, but its netlist is simulated.
+NETLIST_FRONT := cyb_ingress cyb_desc_ring cyb_egress
+NETLIST_FRONT_DIR := $(NETLIST_DIR)/front
+
+pnr-netlist-front:
+	@rm -rf $(NETLIST_FRONT_DIR)
+	@mkdir -p $(NETLIST_FRONT_DIR)
+	@$(foreach u,$(NETLIST_FRONT),CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(SYNTH_TIMEOUT) \
+	  pnr-netlist synth-netlist-$(u) -- $(call pnr_synth_command,$(u),$(NETLIST_FRONT_DIR)/$(u));)
+	@printf '%s\n' $(abspath $(NETLIST_CELLS)) \
+	  $(foreach u,$(NETLIST_FRONT),$(abspath $(NETLIST_FRONT_DIR)/$(u)/$(u).v)) \
+	  +incdir+$(abspath $(RTL_DIR)) \
+	  $(abspath $(RTL_DIR)/cyb_pkg.sv $(RTL_DIR)/cyb_clock_gate.sv $(RTL_DIR)/cyb_reset_sync.sv \
+	    $(RTL_DIR)/cyb_sched.sv dv/netlist/netlist_known.sv dv/netlist/front_known.sv \
+	    dv/unit/front/tb_front.sv) >$(NETLIST_FRONT_DIR)/files.f
+	@$(RUN_CHECK) --timeout $(TEST_TIMEOUT) pnr-netlist netlist-front -- bash -c '\
+	  $(call netlist_sim_command,$(NETLIST_FRONT_DIR)/files.f,tb_front,$(NETLIST_SEED)) \
+	    +seed=$(NETLIST_SEED) >$(NETLIST_FRONT_DIR)/run.log 2>&1; status=$$?; \
+	  tail -n 5 $(NETLIST_FRONT_DIR)/run.log; \
+	  [[ $$status -eq 0 ]] && grep -q "^PASS front_unit" $(NETLIST_FRONT_DIR)/run.log'
 
 # mutants: each drawn fault that names its test, applied to a copy of the RTL.
 # Two run at a time with one compile job each, to stay within the shared

@@ -25,6 +25,12 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = $(or $(PNR_DENSITY),0.60)
 export MACRO_PLACE_HALO = 2 2
+
+# Units with thousands of ports take a pin on every track rather than every
+# second one, so that the die need not grow for its pins alone.
+ifneq ($(PNR_DENSE_PINS),)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # Resets are timed from placement on.
