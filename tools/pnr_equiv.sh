@@ -44,7 +44,7 @@ gatesyn ref "${options[@]}" $files "$rtl/$unit.sv"
 # so glitches and crossings between the two go unchecked.
 clocks="'clk_i'"
 extra=""
-if grep -qE '^\s*input\s+clk_tick_i\b|\bclk_tick_i\b' in/net.v && grep -q 'clk_tick_i' "$rtl/$unit.sv"; then
+if grep -qw clk_tick_i in/net.v; then
   clocks="'clk_i', 'clk_tick_i'"
   extra="control_rule: off"
 fi

@@ -30,13 +30,16 @@ pnr_synth_command = gatesyn tools/synth.tcl top=$(1) out=$(2) rtl=$(RTL_DIR) \
 
 # Layout of one unit by laypnr under the stock OpenROAD-flow-scripts:
 # $(1) unit, $(2) netlist, $(3) work folder. MAKEFLAGS is cleared so that
-# the flow's own make sees none of our variables.
+# the flow's own make sees none of our variables. The hook pnr_ports.tcl
+# keeps the port clock clk_io of the SDC at the arrival of the trees.
 LAYPNR ?= $(shell command -v laypnr)
 layout_command = env MAKEFLAGS= /usr/bin/time -f %e -o $(3)/layout_seconds \
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) PNR_CONFIG_DIR=$(abspath $(dir $(PNR_CONFIG))) \
 	PNR_UNIT=$(1) PNR_NETLIST=$(abspath $(2)) PNR_WORK=$(abspath $(3)) \
 	PNR_UTILIZATION=$(PNR_UTILIZATION_$(1)) PNR_DENSITY=$(PNR_DENSITY_$(1)) \
+	PNR_DENSE_PINS=$(PNR_DENSE_PINS_$(1)) \
+	POST_FLOORPLAN_TCL=$(abspath tools/pnr_ports.tcl) \
 	OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES)
 
 # Sign-off check of one layout from its reports: $(1) unit, $(2) work folder
