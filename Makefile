@@ -212,13 +212,14 @@ PNR_CORES ?= 4
 PNR_TIMEOUT ?= 5400
 EQUIV_TIMEOUT ?= 3600
 
-# Reduced sizes. The selector slice with two lanes keeps its whole part for
-# the 432 positions, but its compare tree across lanes is far shallower than
-# at 93 lanes, so the full-size timing of that tree rests on make synth.
+# Reduced sizes. The selector slice with two lanes (53,749 cells against
+# 712,325 at 93) keeps its whole part for the 432 positions, but its compare
+# tree across lanes is far shallower than at 93 lanes, so the full-size
+# timing of that tree rests on make synth.
 PNR_PARAMS_cyb_select_codeword := LANES=2
 
-# The egress and the selector slice are bound by their pins (7,539 and some
-# 5,000), so their dies are sparser than the default of 50%.
+# The egress and the selector slice are bound by their pins (7,539 and
+# 5,351), so their dies are sparser than the default of 50%.
 PNR_UTILIZATION_cyb_egress := 30
 PNR_DENSE_PINS_cyb_egress := 1
 PNR_UTILIZATION_cyb_select_codeword := 30
@@ -257,9 +258,8 @@ $(foreach u,$(PNR_UNITS),$(eval $(call pnr_unit,$(u))))
 # Netlist test: the synthesis netlist of cyb_ctrl, renamed and wrapped by
 # dv/netlist, runs under the unit testbench of cyb_ctrl from X with the
 # PDK's cell models. The wrapper fails the run on an unknown control output
-# after reset. The top at its reduced size is far past what the simulator
-# takes as a netlist here, so each unit's netlist runs under its own unit
-# testbench instead.
+# after reset. No netlist of the top has been simulated, at either shipped
+# size. Each unit's netlist runs under its own unit testbench instead.
 NETLIST_DIR := $(PNR_DIR)/netlist
 NETLIST_CELLS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
 	$(PLATFORM_DIR)/verilog/stdcell/empty.v
