@@ -56,7 +56,6 @@ COVERAGE_BUILDS :=
 COVERAGE_RUNS :=
 COVERAGE_REPORTS :=
 FORMAL_RUNS :=
-PNR_RUNS :=
 -include $(sort $(wildcard dv/model/model.mk dv/harness/harness.mk dv/unit/*/unit.mk dv/formal/formal.mk))
 # The coverage fragment reuses the test fragments' sources and run options.
 include dv/coverage/coverage.mk
@@ -69,7 +68,7 @@ define run_group
 endef
 
 .PHONY: lint test elab synth format
-.PHONY: correction model coverage formal pnr mutants tool-versions clean
+.PHONY: correction model coverage formal pnr pnr-table pnr-netlist-cyb_ctrl pnr-netlist-front mutants tool-versions clean
 
 # ---------------------------------------------------------------------------
 # lint
@@ -259,7 +258,111 @@ endef
 $(eval $(call outside_ci,correction,CORRECTION_RUNS))
 $(eval $(call outside_ci,model,MODEL_RUNS))
 $(eval $(call outside_ci,formal,FORMAL_RUNS))
-$(eval $(call outside_ci,pnr,PNR_RUNS))
+
+# ---------------------------------------------------------------------------
+# pnr: each unit synthesized, laid out, checked and proved equal to its RTL,
+# one layout at a time. Units past 40,000 cells are laid out at a reduced
+# size (PNR_PARAMS_<unit>), and the README lists those sizes.
+
+PNR_UNITS := cyb_ctrl cyb_desc_ring cyb_bch_lane cyb_egress cyb_select_codeword
+PNR_DIR := $(FLOW_DIR)/pnr
+PNR_CONFIG := syn/pnr/config.mk
+PNR_CORES ?= 4
+PNR_TIMEOUT ?= 5400
+EQUIV_TIMEOUT ?= 3600
+
+# Reduced sizes. The selector slice with two lanes (53,749 cells against
+# 712,325 at 93) keeps its whole part for the 432 positions, but its compare
+# tree across lanes is far shallower than at 93 lanes, so the full-size
+# timing of that tree rests on make synth.
+PNR_PARAMS_cyb_select_codeword := LANES=2
+
+# The egress and the selector slice are bound by their pins (7,539 and
+# 5,351), so their dies are sparser than the default of 50%.
+PNR_UTILIZATION_cyb_egress := 30
+PNR_DENSE_PINS_cyb_egress := 1
+PNR_UTILIZATION_cyb_select_codeword := 30
+PNR_DENSE_PINS_cyb_select_codeword := 1
+
+# Each unit's checks form a group of their own, so make pnr-<unit> stands
+# alone and make pnr sums them all.
+pnr:
+	@rm -rf $(CHECK_DIR)/pnr-netlist
+	-@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_UNITS)) $(PNR_NETLIST_TESTS)
+	@$(MAKE) --no-print-directory pnr-table
+	@$(RUN_CHECK) --sum $(addprefix pnr-,$(PNR_UNITS)) pnr-netlist
+
+pnr-table:
+	@printf 'unit\tsize\tcells\tsetup_wns_wc\tsetup_tns_wc\thold_wns_wc\thold_tns_wc\tsetup_wns_bc\tsetup_tns_bc\thold_wns_bc\thold_tns_bc\tdrc\tunrouted\tseconds\n' \
+	  >$(PNR_DIR)/summary.tsv
+	@cat $(foreach u,$(PNR_UNITS),$(wildcard $(PNR_DIR)/$(u)/row.tsv)) /dev/null >>$(PNR_DIR)/summary.tsv
+	@column -t -s $$'\t' $(PNR_DIR)/summary.tsv
+
+define pnr_unit
+pnr-$(1):
+	@rm -rf $(CHECK_DIR)/pnr-$(1) $(PNR_DIR)/$(1)
+	@mkdir -p $(PNR_DIR)/$(1)/synth $(PNR_DIR)/$(1)/layout
+	@CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(SYNTH_TIMEOUT) pnr-$(1) synth-$(1) -- \
+	  $$(call pnr_synth_command,$(1),$(PNR_DIR)/$(1)/synth)
+	@CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(PNR_TIMEOUT) pnr-$(1) layout-$(1) -- \
+	  $$(call layout_command,$(1),$(PNR_DIR)/$(1)/synth/$(1).v,$(PNR_DIR)/$(1)/layout)
+	@CHECK_KEEP_GOING=1 $(RUN_CHECK) pnr-$(1) signoff-$(1) -- \
+	  $$(call layout_check_command,$(1),$(PNR_DIR)/$(1))
+	@CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(EQUIV_TIMEOUT) pnr-$(1) equiv-$(1) -- \
+	  $$(call equiv_command,$(1),$(PNR_DIR)/$(1))
+	@$(RUN_CHECK) --sum pnr-$(1)
+endef
+$(foreach u,$(PNR_UNITS),$(eval $(call pnr_unit,$(u))))
+
+# Netlist test: the synthesis netlist of cyb_ctrl, renamed and wrapped by
+# dv/netlist, runs under the unit testbench of cyb_ctrl from X with the
+# PDK's cell models. The wrapper fails the run on an unknown control output
+# after reset. No netlist of the top has been simulated, at either shipped
+# size. Each unit's netlist runs under its own unit testbench instead.
+NETLIST_DIR := $(PNR_DIR)/netlist
+NETLIST_CELLS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+	$(PLATFORM_DIR)/verilog/stdcell/empty.v
+NETLIST_SEED ?= 1
+PNR_NETLIST_TESTS := pnr-netlist-cyb_ctrl pnr-netlist-front
+
+pnr-netlist-cyb_ctrl:
+	@rm -rf $(NETLIST_DIR)/cyb_ctrl
+	@mkdir -p $(NETLIST_DIR)/cyb_ctrl
+	@sed 's/^module cyb_ctrl(/module cyb_ctrl_netlist(/' $(PNR_DIR)/cyb_ctrl/synth/cyb_ctrl.v \
+	  >$(NETLIST_DIR)/cyb_ctrl/cyb_ctrl_netlist.v
+	@printf '%s\n' $(abspath $(NETLIST_CELLS)) $(abspath $(NETLIST_DIR)/cyb_ctrl/cyb_ctrl_netlist.v) \
+	  +incdir+$(abspath $(RTL_DIR)) +incdir+$(abspath dv/unit/ctrl) \
+	  $(abspath $(RTL_DIR)/cyb_pkg.sv $(RTL_DIR)/cyb_reset_sync.sv dv/netlist/cyb_ctrl_netlist.sv \
+	    dv/unit/ctrl/ctrl_bench.sv dv/unit/ctrl/tb_cyb_ctrl.sv) >$(NETLIST_DIR)/cyb_ctrl/files.f
+	@$(RUN_CHECK) --timeout $(TEST_TIMEOUT) pnr-netlist netlist-cyb_ctrl -- bash -c '\
+	  $(call netlist_sim_command,$(NETLIST_DIR)/cyb_ctrl/files.f,tb_cyb_ctrl,$(NETLIST_SEED)) \
+	    +seed=$(NETLIST_SEED) >$(NETLIST_DIR)/cyb_ctrl/run.log 2>&1; status=$$?; \
+	  grep -E "^(PASS|FAIL) " $(NETLIST_DIR)/cyb_ctrl/run.log; \
+	  [[ $$status -eq 0 ]] && grep -q "^PASS " $(NETLIST_DIR)/cyb_ctrl/run.log && \
+	    ! grep -q "^FAIL " $(NETLIST_DIR)/cyb_ctrl/run.log'
+
+# The front units' netlists (ingress, descriptor ring, egress) run together
+# under the front testbench, synthesized here at full size. The ingress is
+# not laid out, but its netlist is simulated.
+NETLIST_FRONT := cyb_ingress cyb_desc_ring cyb_egress
+NETLIST_FRONT_DIR := $(NETLIST_DIR)/front
+
+pnr-netlist-front:
+	@rm -rf $(NETLIST_FRONT_DIR)
+	@mkdir -p $(NETLIST_FRONT_DIR)
+	@$(foreach u,$(NETLIST_FRONT),CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(SYNTH_TIMEOUT) \
+	  pnr-netlist synth-netlist-$(u) -- $(call pnr_synth_command,$(u),$(NETLIST_FRONT_DIR)/$(u));)
+	@printf '%s\n' $(abspath $(NETLIST_CELLS)) \
+	  $(foreach u,$(NETLIST_FRONT),$(abspath $(NETLIST_FRONT_DIR)/$(u)/$(u).v)) \
+	  +incdir+$(abspath $(RTL_DIR)) \
+	  $(abspath $(RTL_DIR)/cyb_pkg.sv $(RTL_DIR)/cyb_clock_gate.sv $(RTL_DIR)/cyb_reset_sync.sv \
+	    $(RTL_DIR)/cyb_sched.sv dv/netlist/netlist_known.sv dv/netlist/front_known.sv \
+	    dv/unit/front/tb_front.sv) >$(NETLIST_FRONT_DIR)/files.f
+	@$(RUN_CHECK) --timeout $(TEST_TIMEOUT) pnr-netlist netlist-front -- bash -c '\
+	  $(call netlist_sim_command,$(NETLIST_FRONT_DIR)/files.f,tb_front,$(NETLIST_SEED)) \
+	    +seed=$(NETLIST_SEED) >$(NETLIST_FRONT_DIR)/run.log 2>&1; status=$$?; \
+	  tail -n 5 $(NETLIST_FRONT_DIR)/run.log; \
+	  [[ $$status -eq 0 ]] && grep -q "^PASS front_unit" $(NETLIST_FRONT_DIR)/run.log'
 
 # mutants: each drawn fault that names its test, applied to a copy of the RTL.
 # Two run at a time with one compile job each, to stay within the shared

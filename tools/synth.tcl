@@ -3,7 +3,7 @@
 #   gatesyn tools/synth.tcl top=M out=DIR rtl=DIR files=.. libs=.. dont_use=..
 #                           sdc=.. resets=.. params=.. memory_bits=N threads=N
 #                           gate_cells=.. clock_gating=on|off
-#                           name=N top_file=F blackbox=..
+#                           name=N top_file=F blackbox=.. [stages=DIR]
 #
 # name labels the results where one top is synthesized as several parts;
 # top_file replaces rtl/M.sv, and the modules in blackbox stay black boxes.
@@ -13,7 +13,7 @@
 # is negative.
 
 set settings [dict create files {} dont_use {} sdc {} resets {} params {} memory_bits {} \
-  threads 1 gate_cells {} clock_gating off name {} top_file {} blackbox {}]
+  threads 1 gate_cells {} clock_gating off name {} top_file {} blackbox {} stages {}]
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     error "argument '$word' is not key=value"
@@ -80,7 +80,12 @@ foreach constraints $sdc {
   read_sdc $constraints
 }
 
-synthesize
+# The inner stages guide eqcheck through a proof of the netlist.
+if {$stages ne {}} {
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 
 # Reports
 report_results > [file join $out results.txt]
