@@ -136,6 +136,7 @@ class Core {
     soft_writes_.clear();
     hard_writes_.clear();
     for (auto& a : anchors_) a.clear();
+    for (auto& a : anchor_flips_) a.clear();
   }
 
   void set_observer(Observer* observer) { observer_ = observer; }
@@ -178,6 +179,8 @@ class Core {
   std::map<int64_t, std::vector<HardWrite>> hard_writes_;
   // anchoring variant: per hard stage and pair, which codewords ended decoded
   std::map<int64_t, std::array<uint8_t, kCwHalf>> anchors_[kNumHard];
+  // the one position an anchoring decode corrected, -1 for none
+  std::map<int64_t, std::array<int16_t, kCwHalf>> anchor_flips_[kNumHard];
 };
 
 void Core::accept(bool chain_start, const Profile& profile, uint16_t epoch) {
@@ -355,12 +358,17 @@ void Core::hard_pass(int stage, int64_t pair, int group, std::vector<PlaneCopy>&
   const bool anchoring = newer->profile.anchor[hard];
   const bool marking = variant_.mark && ((variant_.mark_stages >> hard) & 1u);
   std::map<int64_t, std::array<uint8_t, kCwHalf>>& anchors = anchors_[hard];
+  std::map<int64_t, std::array<int16_t, kCwHalf>>& flips = anchor_flips_[hard];
   if (group == 0) {
     anchors[pair].fill(0);
+    flips[pair].fill(-1);
     while (!anchors.empty() && anchors.begin()->first < pair - 1) anchors.erase(anchors.begin());
+    while (!flips.empty() && flips.begin()->first < pair - 1) flips.erase(flips.begin());
   }
   auto previous = anchors.find(pair - 1);
   const uint8_t* anchored = previous != anchors.end() ? previous->second.data() : nullptr;
+  auto previous_flips = flips.find(pair - 1);
+  const int16_t* flipped = previous_flips != flips.end() ? previous_flips->second.data() : nullptr;
 
   // Column group t minus row group g below this limit: the previous stage's
   // column write to the tile landed before our row pass read it.
@@ -384,8 +392,16 @@ void Core::hard_pass(int stage, int64_t pair, int group, std::vector<PlaneCopy>&
       const int p = h.pos[e];
       if (anchoring) {
         const int difference = cw / kGroupRows - p / kGroupRows;
-        refused |= p < kCwHalf && anchored != nullptr && anchored[p] &&
-                   difference < fresh_limit && difference > schedule_.l_hard - kSlotTicks;
+        const int own_limit = schedule_.l_hard - kSlotTicks;
+        bool guarded = p < kCwHalf && anchored != nullptr && anchored[p] && difference < fresh_limit;
+        if (variant_.exempt_own) {
+          // The row's own flip of this bit may not have landed yet when the
+          // column read it, so only that one position is let through.
+          guarded &= !(flipped != nullptr && flipped[p] == kCwHalf + cw && difference <= own_limit);
+        } else {
+          guarded &= difference > own_limit;
+        }
+        refused |= guarded;
       }
       if (marking) {
         if (p < kCwHalf) {
@@ -399,6 +415,7 @@ void Core::hard_pass(int stage, int64_t pair, int group, std::vector<PlaneCopy>&
     if (observer_ != nullptr) observer_->hard_decoded(stage, pair, cw, dec, h, refused);
     if (refused) h.uncorrectable = true;
     anchors[pair][cw] = !h.uncorrectable && h.count <= variant_.anchor_max ? 1 : 0;
+    if (!h.uncorrectable && h.count == 1 && anchors[pair][cw]) flips[pair][cw] = int16_t(h.pos[0]);
     if (h.uncorrectable) {
       newer->uncorr[stage]++;
       continue;

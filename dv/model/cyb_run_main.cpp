@@ -38,7 +38,7 @@ std::vector<int> parse_list(const char* text) {
                "usage: cyb_run --blocks N --flush F [--tp 42,15,15] [--alpha 8,10,12]\n"
                "       [--beta 8,10,12] [--hard 3] [--lanes 93] [--lsoft 24] [--egap 2,2,2,2]\n"
                "       [--guard mark] [--guard-stages 3] [--mark 40] [--fresh 0] [--anchor-max 4]\n"
-               "       [--subtract 1]\n"
+               "       [--subtract 1] [--exempt-own 1]\n"
                "       [--diagnose FILE]\n"
                "       < stream from gen_llr.py --stream\n",
                message);
@@ -309,6 +309,8 @@ int main(int argc, char** argv) {
       variant.fresh_only = std::atoi(value) != 0;
     } else if (option == "--subtract") {
       variant.subtract_input = std::atoi(value) != 0;
+    } else if (option == "--exempt-own") {
+      variant.exempt_own = std::atoi(value) != 0;
     } else if (option == "--diagnose") {
       diagnose = value;
     } else {
