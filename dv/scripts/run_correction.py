@@ -47,6 +47,8 @@ def plan(size):
             chunks=3, diagnose=True),
         Run("target-1.4e-2-before", "42/15/15, both hard stages", 1.4e-2, n(10000), 1000,
             chunks=3, diagnose=True, **BEFORE),
+        Run("target-1.4e-2-exempt-own", "42/15/15, anchored, own flip exempt", 1.4e-2, n(10000),
+            1000, chunks=3, diagnose=True, **{"exempt-own": 1}),
     ]
     # hard-stage guards on the same LLRs at 1.5e-2
     for label, guard in (("no guard", BEFORE),
@@ -93,7 +95,8 @@ def chunk_command(args, run, blocks, seed, diagnosis=None):
     model = [args.runner, "--blocks", str(blocks), "--flush", str(FLUSH), "--tp", s["tp"],
              "--alpha", s["alpha"], "--beta", s["beta"], "--lsoft", str(s["lsoft"]),
              "--egap", egap]
-    for option in ("guard", "guard-stages", "mark", "fresh", "anchor-max", "subtract", "hard"):
+    for option in ("guard", "guard-stages", "mark", "fresh", "anchor-max", "subtract", "exempt-own",
+                   "hard"):
         if option in s:
             model += ["--" + option, str(s[option])]
     if diagnosis:
