@@ -342,9 +342,11 @@ When stage s decodes P(n) and its ``ANCHOR`` bit is set in B(n)'s profile, a
 successful decode of codeword i is a failure instead if E holds a column-part
 position p (p < 216) such that:
 
-* the anchor of codeword p of P(n-1), as recorded by stage s, is set, and
-* L_HARD - 18 < floor(i / 12) - floor(p / 12) < G_s, that is -7 < d < 3 for
-  stage 4 and -7 < d < 9 for stage 5, where d is the difference.
+* the anchor of codeword p of P(n-1), as recorded by stage s, is set,
+* d = floor(i / 12) - floor(p / 12) < G_s, and
+* it is not the stage's own flip in flight: codeword p of P(n-1) was
+  anchored by a one-position correction at position 216 + i, and
+  d <= L_HARD - 18 (-7).
 
 Such a failure writes nothing and counts one for the stage, like any failed
 decode. In a chain-start pair the column part is forbidden anyway, so the
@@ -357,15 +359,17 @@ row p, so the anchor tells nothing about the value the bit has now. Without
 this limit the guard refuses the correct repair of a late stage-4
 miscorrection.
 
-The lower limit is there for the stage's own corrections. A one-position
-correction of row p in P(n-1) lands L_HARD ticks after the row was read, and
-at a difference of -7 or less the same stage reads B(n-1)[p][i] for column i
-before that flip has landed. The column then still sees the bit that row p
-corrected, and refusing it would count a false failure or keep a second
-error in the column. Take stage 5 with one wrong bit at (120, 0): R5 reads
-row 120 (group 10) and corrects it, C5 reads column 0 (group 0) before the
-flip lands and finds E = {120}. The difference is -10, so the guard does not
-apply and C5 writes the same correction.
+The third condition is there for the stage's own corrections. A
+one-position correction of row p in P(n-1) lands L_HARD ticks after the row
+was read, and at a difference of -7 or less the same stage reads
+B(n-1)[p][i] for column i before that flip has landed. The column then still
+sees the bit that row p corrected, and refusing it would count a false
+failure or keep a second error in the column. Take stage 5 with one wrong
+bit at (120, 0): R5 reads row 120 (group 10) and corrects position 216, C5
+reads column 0 (group 0) before the flip lands and finds E = {120}. The
+difference is -10 and row 120's correction was at 216 + 0, so the guard does
+not apply and C5 writes the same correction. Every other anchored position
+of the same column stays guarded.
 
 The anchors are state that a pass leaves behind, like its corrections. The
 anchors of P(n-1) follow from B(n-1)'s profile, so a COMMIT that turns a

@@ -9,7 +9,8 @@
 // per codeword of the previous pair, set where we found it clean or fixed one
 // bit. With the anchor guard on, a correction in the column part whose row
 // codeword is anchored fails, in the tiles that the previous stage's column
-// pass had written before we read them.
+// pass had written before we read them. The one bit that the anchoring row
+// decode flipped is let through where our own flip has not landed yet.
 
 `include "cyb_assert.svh"
 
@@ -113,6 +114,25 @@ module cyb_hiho
 
   typedef logic [CW_HALF-1:0] pair_bits_t;
   typedef logic [$clog2(NUM_GROUPS)-1:0] group_t;
+  typedef logic [$clog2(GROUP_ROWS)-1:0] row_t;
+
+  // Column of a row decode's one flip in the row part, as group and row
+  typedef struct packed {
+    logic   valid;
+    group_t group;
+    row_t   row;
+  } own_flip_t;
+
+  localparam int unsigned StaleLimit = SLOT_TICKS - L_HARD;
+
+  function automatic int unsigned onehot_index(input logic [NUM_GROUPS-1:0] onehot);
+    int unsigned index;
+    index = 0;
+    for (int unsigned k = 0; k < NUM_GROUPS; k++) begin
+      if (onehot[k]) index |= k;
+    end
+    return index;
+  endfunction
 
   group_bits_t                   match;
   group_bits_t                   flip_d;
@@ -125,19 +145,32 @@ module cyb_hiho
   logic                          guard_on;
   group_t                        group_out;
   pair_bits_t                    fresh;
+  pair_bits_t                    stale;
   pair_bits_t                    anchor_prev_q;
+  own_flip_t   [    CW_HALF-1:0] own_prev_q;
+  own_flip_t   [CW_PER_TICK-1:0] own_d;
+  pair_bits_t  [CW_PER_TICK-1:0] exempt;
 
   assign active_out = active_q[DELAY-1];
   assign guard_on   = ctl_q[DELAY-1].desc.profile.anchor[STAGE];
   assign group_out  = ctl_q[DELAY-1].group;
 
-  // Column positions p with L_HARD - 18 < floor(i / 12) - floor(p / 12) < G_s.
-  // Below the lower limit our own row flip of the previous pair has not
-  // landed when we read the bit.
+  // Column positions p with d = floor(i / 12) - floor(p / 12) below G_s, and
+  // those with d <= L_HARD - 18, where our own row flip of the previous pair
+  // has not landed when we read the bit
   always_comb begin
     for (int p = 0; p < CW_HALF; p++) begin
-      fresh[p] = (int'(group_out) - p / int'(GROUP_ROWS) < GUARD_GROUPS)
-          && (int'(group_out) - p / int'(GROUP_ROWS) > int'(L_HARD) - int'(SLOT_TICKS));
+      fresh[p] = int'(group_out) - p / int'(GROUP_ROWS) < GUARD_GROUPS;
+      stale[p] = p / int'(GROUP_ROWS) - int'(group_out) >= int'(StaleLimit);
+    end
+  end
+
+  always_comb begin
+    for (int u = 0; u < CW_PER_TICK; u++) begin
+      for (int p = 0; p < CW_HALF; p++) begin
+        exempt[u][p] = stale[p] && own_prev_q[p].valid && (own_prev_q[p].group == group_out)
+            && (own_prev_q[p].row == row_t'(u));
+      end
     end
   end
 
@@ -160,11 +193,29 @@ module cyb_hiho
   always_comb begin
     for (int u = 0; u < CW_PER_TICK; u++) begin
       decoded[u] = active_out && result[u].ok;
-      guard_hit[u] = guard_on && |(match[u][CW_HALF-1:0] & anchor_prev_q & fresh);
+      guard_hit[u] = guard_on && |(match[u][CW_HALF-1:0] & anchor_prev_q & fresh & ~exempt[u]);
       accepted[u] = decoded[u] && !guard_hit[u];
       uncorr_d[u] = active_out && !accepted[u];
       flip_d[u] = accepted[u] ? match[u] : '0;
       anchor_d[u] = accepted[u] && (result[u].count <= 3'd1);
+    end
+  end
+
+  // A one-bit correction in the row part, by column group and row
+  always_comb begin
+    for (int u = 0; u < CW_PER_TICK; u++) begin
+      logic [NUM_GROUPS-1:0] group_hit;
+      logic [GROUP_ROWS-1:0] row_hit;
+      for (int k = 0; k < NUM_GROUPS; k++) begin
+        group_hit[k] = |match[u][CW_HALF+k*GROUP_ROWS+:GROUP_ROWS];
+      end
+      for (int r = 0; r < GROUP_ROWS; r++) begin
+        row_hit[r] = 1'b0;
+        for (int k = 0; k < NUM_GROUPS; k++) row_hit[r] |= match[u][CW_HALF+k*GROUP_ROWS+r];
+      end
+      own_d[u].valid = anchor_d[u] && (result[u].count == 3'd1) && |group_hit;
+      own_d[u].group = group_t'(onehot_index(group_hit));
+      own_d[u].row   = row_t'(onehot_index({{(NUM_GROUPS - GROUP_ROWS) {1'b0}}, row_hit}));
     end
   end
 
@@ -193,8 +244,9 @@ module cyb_hiho
 
   localparam int unsigned LastGroup = NUM_GROUPS - 1;
 
-  logic [LastGroup-1:0][CW_PER_TICK-1:0] anchor_fill_q;
-  logic                                  last_group;
+  logic      [LastGroup-1:0][CW_PER_TICK-1:0] anchor_fill_q;
+  own_flip_t [LastGroup-1:0][CW_PER_TICK-1:0] own_fill_q;
+  logic                                       last_group;
 
   assign last_group = ctl_q[DELAY-1].valid && (ctl_q[DELAY-1].group == LastGroup);
 
@@ -202,11 +254,15 @@ module cyb_hiho
     if (!rst_ni) begin
       anchor_fill_q <= '0;
       anchor_prev_q <= '0;
+      own_fill_q    <= '0;
+      own_prev_q    <= '0;
     end else if (ctl_q[DELAY-1].valid) begin
       if (last_group) begin
         anchor_prev_q <= {anchor_d, anchor_fill_q};
+        own_prev_q    <= {own_d, own_fill_q};
       end else begin
         anchor_fill_q[ctl_q[DELAY-1].group] <= anchor_d;
+        own_fill_q[ctl_q[DELAY-1].group]    <= own_d;
       end
     end
   end

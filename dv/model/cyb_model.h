@@ -112,9 +112,9 @@ struct Variant {
   bool fresh_only = true;     // anchor guard only on tiles that the previous
                               // column pass wrote before the row pass read them
   bool subtract_input = false;  // extrinsic w = r' - r where C differs
-  bool exempt_own = false;    // anchor guard without the lower limit on d, but not
-                              // on the bit that the anchoring row decode flipped
-                              // when d <= L_HARD - 18
+  bool exempt_own = true;     // the specified guard: the bit that the anchoring
+                              // row decode flipped is let through at
+                              // d <= L_HARD - 18; off gives a lower limit on d
 };
 
 // Optional view of the datapath for diagnostics. Pass numbers are

@@ -47,8 +47,8 @@ def plan(size):
             chunks=3, diagnose=True),
         Run("target-1.4e-2-before", "42/15/15, both hard stages", 1.4e-2, n(10000), 1000,
             chunks=3, diagnose=True, **BEFORE),
-        Run("target-1.4e-2-exempt-own", "42/15/15, anchored, own flip exempt", 1.4e-2, n(10000),
-            1000, chunks=3, diagnose=True, **{"exempt-own": 1}),
+        Run("target-1.4e-2-lower-limit", "42/15/15, anchored, lower limit on d", 1.4e-2,
+            n(10000), 1000, chunks=3, diagnose=True, **{"exempt-own": 0}),
     ]
     # hard-stage guards on the same LLRs at 1.5e-2
     for label, guard in (("no guard", BEFORE),

@@ -68,20 +68,30 @@ int guard_groups(int hard_stage) {
 }
 
 // The anchor rule of the specification for one decoded codeword i: refuse a
-// correction on an anchored, fresh column position, and return the anchor
-bool anchor_rule(cyb::HardOut& h, int codeword, const bool* previous, bool guard, int groups) {
+// correction on an anchored, fresh column position other than the anchoring
+// row's own flip in flight. Returns the anchor, and the one position that an
+// anchoring decode corrected in `flip` (-1 for none).
+long exempted_flips = 0;
+
+bool anchor_rule(cyb::HardOut& h, int codeword, const bool* previous, const int* previous_flip,
+                 bool guard, int groups, int& flip) {
   if (guard && !h.uncorrectable) {
     for (int e = 0; e < h.count; e++) {
       int p = h.pos[e];
+      if (p >= kHalf || !previous[p]) continue;
       int difference = codeword / kWords - p / kWords;
-      if (p < kHalf && previous[p] && difference < groups &&
-          difference > cyb::kLHard - cyb::kSlotTicks) {
+      bool own = previous_flip[p] == kHalf + codeword &&
+                 difference <= cyb::kLHard - cyb::kSlotTicks;
+      if (difference < groups && own) exempted_flips++;
+      if (difference < groups && !own) {
         h = cyb::HardOut{true, 0, {-1, -1, -1, -1}};
         break;
       }
     }
   }
-  return !h.uncorrectable && h.count <= 1;
+  bool anchor = !h.uncorrectable && h.count <= 1;
+  flip = anchor && h.count == 1 ? h.pos[0] : -1;
+  return anchor;
 }
 
 bool chance(Rng& rng, int percent) { return pick(rng, 100) < percent; }
@@ -272,6 +282,7 @@ struct Tally {
   long passive = 0;
   long failed = 0;
   long guarded = 0;
+  long exempted = 0;
   long ok[cyb::kBchT + 1] = {};
   long chain = 0;
 };
@@ -283,6 +294,7 @@ struct Flight {
   bool active = false;
   std::array<cyb::HardOut, kWords> want{};
   long guarded = 0;
+  long exempted = 0;
   Tally* tally = nullptr;
 };
 
@@ -359,12 +371,19 @@ class HihoBench {
     for (int u = 0; u < kWords; u++) {
       cyb::HardOut& h = f.want[u];
       bool before = h.uncorrectable;
-      bool anchor = anchor_rule(h, index * kWords + u, anchor_prev_.data(), guard,
-                                guard_groups(stage_));
+      int flip = -1;
+      long exempted_before = exempted_flips;
+      bool anchor = anchor_rule(h, index * kWords + u, anchor_prev_.data(), flip_prev_.data(),
+                                guard, guard_groups(stage_), flip);
       if (f.active && h.uncorrectable && !before) f.guarded++;
+      if (f.active) f.exempted += exempted_flips - exempted_before;
       anchor_fill_[index * kWords + u] = f.active && anchor;
+      flip_fill_[index * kWords + u] = f.active ? flip : -1;
     }
-    if (index == cyb::kNumGroups - 1) anchor_prev_ = anchor_fill_;
+    if (index == cyb::kNumGroups - 1) {
+      anchor_prev_ = anchor_fill_;
+      flip_prev_ = flip_fill_;
+    }
   }
 
   bool anchor_of_previous(int codeword) const { return anchor_prev_[codeword]; }
@@ -475,6 +494,8 @@ class HihoBench {
     snapshot();
     anchor_fill_.fill(false);
     anchor_prev_.fill(false);
+    flip_fill_.fill(-1);
+    flip_prev_.fill(-1);
     flight_.clear();
     for (int i = 0; i < latency_ - 1; i++) flight_.push_back(dropped_entry());
   }
@@ -525,6 +546,7 @@ class HihoBench {
 
     Tally& tally = *f.tally;
     tally.guarded += f.guarded;
+    tally.exempted += f.exempted;
     for (int u = 0; u < kWords; u++) {
       std::vector<int> want_flips;
       bool want_uncorr = false;
@@ -582,6 +604,14 @@ class HihoBench {
   std::deque<Flight> flight_;
   std::array<bool, kHalf> anchor_fill_{};
   std::array<bool, kHalf> anchor_prev_{};
+  std::array<int, kHalf> flip_fill_ = minus_ones();
+  std::array<int, kHalf> flip_prev_ = minus_ones();
+
+  static std::array<int, kHalf> minus_ones() {
+    std::array<int, kHalf> values;
+    values.fill(-1);
+    return values;
+  }
   std::array<uint32_t, kMaxCtlWords> shot_ctl_{};
   std::array<uint32_t, (kWords * kLen + 31) / 32> shot_flip_{};
   std::array<uint32_t, (kWords * kLen + 31) / 32> shot_val_{};
@@ -914,17 +944,19 @@ std::vector<Group> pair_groups(CaseContext& c, const std::vector<Word>& words, i
 struct PairOutcome {
   std::vector<cyb::HardOut> decode;
   std::vector<bool> anchors;
+  std::array<int, kHalf> flips{};
   int uncorr = 0;
 };
 
 // The rule of the specification, pair by pair, for the directed case's own
 // expectations
 PairOutcome decode_pair(const std::vector<Word>& words, const std::array<bool, kHalf>& previous,
-                        bool guard, int stage) {
+                        const std::array<int, kHalf>& previous_flips, bool guard, int stage) {
   PairOutcome out;
   for (int i = 0; i < kHalf; i++) {
     cyb::HardOut h = cyb::hard_decode(words[i].data(), false);
-    out.anchors.push_back(anchor_rule(h, i, previous.data(), guard, guard_groups(stage)));
+    out.anchors.push_back(anchor_rule(h, i, previous.data(), previous_flips.data(), guard,
+                                      guard_groups(stage), out.flips[i]));
     out.uncorr += h.uncorrectable;
     out.decode.push_back(h);
   }
@@ -981,8 +1013,10 @@ std::vector<Group> case_anchor(CaseContext& c) {
 
   int stage = c.bench.stage();
   std::array<bool, kHalf> none{};
+  std::array<int, kHalf> no_flips;
+  no_flips.fill(-1);
   std::array<bool, kHalf> anchored{};
-  PairOutcome first = decode_pair(previous, none, false, stage);
+  PairOutcome first = decode_pair(previous, none, no_flips, false, stage);
   for (int i = 0; i < kHalf; i++) anchored[i] = first.anchors[i];
   std::map<std::string, std::string> got;
   for (int i = 0; i < kHalf; i++) {
@@ -992,7 +1026,7 @@ std::vector<Group> case_anchor(CaseContext& c) {
   got["previous uncorr"] = std::to_string(first.uncorr);
   for (bool guard : {false, true}) {
     std::string mode = guard ? "stage" + std::to_string(4 + stage) + "_set" : "clear";
-    PairOutcome second = decode_pair(current, anchored, guard, stage);
+    PairOutcome second = decode_pair(current, anchored, first.flips, guard, stage);
     for (int i = 0; i < kHalf; i++) {
       if (!second.decode[i].uncorrectable && second.decode[i].count == 0) continue;
       got[mode + " " + std::to_string(i)] = flips_text(second.decode[i]);
@@ -1043,6 +1077,28 @@ std::vector<Group> case_anchor_random(CaseContext& c) {
   return groups;
 }
 
+// Error patterns on all-zero words laid out as a staircase: the column part of
+// codeword i of a pair is column i of the previous pair's row parts, so a
+// row's one-bit correction meets the column that holds the same bit. The
+// bench does not land flips, as where the stage's own flip is still in flight.
+std::vector<Group> case_anchor_staircase(CaseContext& c) {
+  static const int kWeights[] = {0, 0, 0, 1, 1, 1, 2, 3, 5};
+  std::vector<Group> groups;
+  std::vector<Word> previous(kHalf, Word{});
+  for (int pair = 0; pair < 10; pair++) {
+    std::vector<Word> words(kHalf, Word{});
+    for (int i = 0; i < kHalf; i++) {
+      for (int p = 0; p < kHalf; p++) words[i][p] = previous[p][kHalf + i];
+      flip_positions(words[i], random_positions(c.rng, kWeights[pick(c.rng, 9)], kHalf, kLen));
+    }
+    int anchor = pair == 0 ? 0 : (1 << c.bench.stage());
+    std::vector<Group> next = pair_groups(c, words, anchor);
+    groups.insert(groups.end(), next.begin(), next.end());
+    previous = words;
+  }
+  return groups;
+}
+
 struct Case {
   const char* name;
   std::function<std::vector<Group>(CaseContext&)> make;
@@ -1067,6 +1123,7 @@ const std::vector<Case>& cases() {
       {"hold", case_hold, false},
       {"anchor", case_anchor, false},
       {"anchor_random", case_anchor_random, false},
+      {"anchor_staircase", case_anchor_staircase, false},
   };
   return list;
 }
@@ -1097,14 +1154,17 @@ bool covered(const Case& k, const Tally& t, std::string& why) {
   if (name == "anchor_random") {
     if (t.guarded == 0) why += " no correction refused by the guard";
   }
+  if (name == "anchor_staircase") {
+    if (t.exempted == 0) why += " no own flip let through";
+  }
   return why.empty();
 }
 
 void print_tally(const char* name, const Tally& t) {
   std::printf("%s: %ld groups; corrections of 0..4: %ld %ld %ld %ld %ld; failures %ld "
-              "(guard %ld); chain-start %ld; passive %ld\n",
+              "(guard %ld, own flips let through %ld); chain-start %ld; passive %ld\n",
               name, t.groups, t.ok[0], t.ok[1], t.ok[2], t.ok[3], t.ok[4], t.failed, t.guarded,
-              t.chain, t.passive);
+              t.exempted, t.chain, t.passive);
 }
 
 }  // namespace
