@@ -313,32 +313,6 @@ package cyb_pkg;
     return gf_sq(a255);
   endfunction
 
-  // trace to GF(2): a + a^2 + ... + a^(2^8)
-  function automatic logic gf_trace(input gf_t a);
-    gf_t acc;
-    gf_t x;
-    acc = '0;
-    x   = a;
-    for (int i = 0; i < GF_M; i++) begin
-      acc ^= x;
-      x = gf_sq(x);
-    end
-    return acc[0];
-  endfunction
-
-  // half-trace: a + a^4 + a^16 + a^64 + a^256; solves y^2 + y = a when Tr(a) = 0
-  function automatic gf_t gf_half_trace(input gf_t a);
-    gf_t acc;
-    gf_t x;
-    acc = '0;
-    x   = a;
-    for (int i = 0; i <= (GF_M - 1) / 2; i++) begin
-      acc ^= x;
-      x = gf_sq_n(x, 2);
-    end
-    return acc;
-  endfunction
-
   // square root: a^(2^8)
   function automatic gf_t gf_sqrt(input gf_t a);
     return gf_sq_n(a, GF_M - 1);
