@@ -133,7 +133,7 @@ test-full-size:
 	  harness-build-tp93 -- $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
 	  harness-build-tp93
 	-@CHECK_KEEP_GOING=1 $(MAKE) --no-print-directory -k -f $(firstword $(MAKEFILE_LIST)) \
-	  $(addprefix harness-full-,$(HARNESS_FULL_TESTS))
+	  $(addprefix harness-full-,$(HARNESS_FULL_TESTS) $(FULL_SIZE_TESTS))
 	@$(RUN_CHECK) --sum test-full-size
 
 harness-full-%:

@@ -16,7 +16,10 @@ SOFT_TESTS := soft_lanes16 soft_lanes93
 SOFT_CONFIG_soft_lanes16 := 16 2 11 3000 1500
 SOFT_CONFIG_soft_lanes93 := 93 0 12 1200 600
 
-TESTS += $(SOFT_TESTS)
+# The 93-lane build takes most of the unit's build time, so it runs with the
+# other full-size sets in make test-full-size.
+TESTS += soft_lanes16
+FULL_SIZE_TESTS += soft_lanes93
 
 .PHONY: test-soft $(SOFT_TESTS)
 
@@ -58,4 +61,4 @@ $(SOFT_TESTS): soft_%:
 	  exit $$status
 
 # binaries that make test builds before it runs the tests in parallel
-TEST_BUILDS += $(SOFT_BUILD)/lanes16_stage2/Vtb_soft $(SOFT_BUILD)/lanes93_stage0/Vtb_soft
+TEST_BUILDS += $(SOFT_BUILD)/lanes16_stage2/Vtb_soft

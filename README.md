@@ -117,7 +117,7 @@ listed beside it.
 | Unit | Cells | Flip-flops | Slack, layout estimate (ps) | Slack, ideal clock (ps) |
 |---|---|---|---|---|
 | `cyb_bch_lane` | 11,999 | 822 | +38.0 | +55.8 |
-| `cyb_hiho` | HIHO_CELLS | HIHO_FF | HIHO_EST | HIHO_IDEAL |
+| `cyb_hiho` | 326,388 | 67,157 | +29.0 | -71.7 |
 | `cyb_lrp_codeword` (one of 12 per soft stage) | 165,183 | 24,188 | +46.9 | -230.6 |
 | `cyb_select_codeword`, 93 lanes (one of 12) | 571,287 | 18,837 | +3.6 | -81.5 |
 | `cyb_ingress` | 65,512 | 31,211 | +684.9 | +635.7 |
@@ -228,7 +228,7 @@ Each line is a missed target, a failing test or a part not yet built.
   enables, not instantiated through the clock-gate wrapper, because
   hand-instantiated gates per tile made the simulator model too large.
 - With ideal clocks the LRP finder slice is 231 ps, the selector slice
-  81 ps and the hard stage HIHO_IDEAL_ABS ps short of 480 MHz
+  81 ps and the hard stage 72 ps short of 480 MHz
   (`make synth-<unit>`); the layout estimate meets the clock in all three.
   The tournament needs 30 compare levels in its five ticks, and six levels
   of about 350 ps do not fit one tick. The selector's shortfall is fan-out
