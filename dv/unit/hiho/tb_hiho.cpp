@@ -1099,6 +1099,37 @@ std::vector<Group> case_anchor_staircase(CaseContext& c) {
   return groups;
 }
 
+// Single errors placed so that every column position meets the guard's
+// limits: row p of the first pair carries one error at column i, and codeword
+// i of the second pair one error at p = i + shift, so the group difference is
+// fixed per shift and crosses G_s and the in-flight limit. A last pair puts
+// position 0 in every group.
+std::vector<Group> case_anchor_edges(CaseContext& c) {
+  int anchor = 1 << c.bench.stage();
+  std::vector<Group> groups;
+  for (int shift : {0, 12, 24, 84, 108, 204}) {
+    std::vector<Word> rows(kHalf, Word{});
+    std::vector<Word> columns(kHalf, Word{});
+    for (int i = 0; i < kHalf; i++) {
+      int p = (i + shift) % kHalf;
+      rows[p][kHalf + i] = 1;
+      columns[i][p] = 1;
+    }
+    for (const auto& words : {rows, columns}) {
+      std::vector<Group> pair = pair_groups(c, words, anchor);
+      groups.insert(groups.end(), pair.begin(), pair.end());
+    }
+  }
+  std::vector<Word> clean(kHalf, Word{});
+  std::vector<Word> corner(kHalf, Word{});
+  for (int g = 0; g < cyb::kNumGroups; g++) corner[g * kWords][0] = 1;
+  for (const auto& words : {clean, corner}) {
+    std::vector<Group> pair = pair_groups(c, words, anchor);
+    groups.insert(groups.end(), pair.begin(), pair.end());
+  }
+  return groups;
+}
+
 struct Case {
   const char* name;
   std::function<std::vector<Group>(CaseContext&)> make;
@@ -1124,6 +1155,7 @@ const std::vector<Case>& cases() {
       {"anchor", case_anchor, false},
       {"anchor_random", case_anchor_random, false},
       {"anchor_staircase", case_anchor_staircase, false},
+      {"anchor_edges", case_anchor_edges, false},
   };
   return list;
 }
@@ -1154,8 +1186,11 @@ bool covered(const Case& k, const Tally& t, std::string& why) {
   if (name == "anchor_random") {
     if (t.guarded == 0) why += " no correction refused by the guard";
   }
-  if (name == "anchor_staircase") {
+  if (name == "anchor_staircase" || name == "anchor_edges") {
     if (t.exempted == 0) why += " no own flip let through";
+  }
+  if (name == "anchor_edges") {
+    if (t.guarded == 0) why += " no correction refused by the guard";
   }
   return why.empty();
 }

@@ -11,7 +11,7 @@ HIHO_RTL = $(addprefix $(RTL_DIR)/,cyb_pkg.sv cyb_pattern_pkg.sv cyb_clock_gate.
 
 HIHO_CASES := random degrees all_zero zero_syndrome edge_positions shortened \
 	low_degree_mismatch chain_forbidden disabled bypass invalid mixed reset hold anchor \
-	anchor_random anchor_staircase
+	anchor_random anchor_staircase anchor_edges
 HIHO_TESTS := $(addprefix hiho_,$(HIHO_CASES)) hiho_stage1
 HIHO_SEED := 1
 HIHO_SEED_STAGE1 := 2
