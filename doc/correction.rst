@@ -82,32 +82,42 @@ decoded, a count-of-one test on the decode result, and a masked OR over the
 216 column-part flips in the guard step. The last anchors of a pair are
 decided one tick before the first guard step of the next pair needs them.
 
+The first form of the guard had no lower limit on the group difference and
+no exemption. Its review (``doc/design_review.rst``) showed that it refuses
+a correct repair where a stage reads a bit before its own one-position row
+flip of that bit has landed. We measured two fixes on the same LLRs of the
+1.4e-2 target run:
+
+===================================================  ================
+Form of the guard                                    1.4e-2, 10,000
+===================================================  ================
+first form (refuses some correct repairs)            1 in 1 block
+lower limit d > L_HARD - 18                          8 in 8 blocks
+the row's own flip in flight let through (shipped)   0
+===================================================  ================
+
+The shipped rule keeps the guard on every tile below G_s and lets through
+only the one bit that the anchoring row decode flipped, where that flip has
+not landed yet. It costs 216 flip records of 10 bits per pair and stage in
+the hard stage. ``cyb_run --exempt-own 0`` gives the lower-limit form.
+
 Results
 -------
 
 Measured with ``make correction`` (groups ``target-1.4e-2`` and
-``tp-compare``), 42/15/15 and 93/93/93 with the chosen guard. The runs were
-made while the guard was still a run option. The model now takes it from
-HARD, and on a 100-block run at 1.7e-2 both give the same output and counts,
-as ``--hard 3`` gives those of the model before the guard.
+``tp-compare``) with the shipped rule, reset value HARD = 0xB.
 
 ==========================================  ========================  ==========================
 Target                                      Before the guard          With the guard
 ==========================================  ========================  ==========================
-42/15/15, 1.4e-2, 10,000 blocks, no error   missed, 16 in 15 blocks   missed, 1 in 1 block
-                                                                      (2.6e-9)
-93/93/93 no higher than 42/15/15, 1.5e-2    met, 0 vs 7               met, 0 vs 3
-93/93/93 no higher than 42/15/15, 1.7e-2    met, 6,046 vs 6,738       met, 11,482 vs 12,276
-93/93/93 no higher than 42/15/15, 1.9e-2    missed, 248,654 vs        missed, 409,475 vs
-                                            231,758                   379,160
+42/15/15, 1.4e-2, 10,000 blocks, no error   missed, 16 in 15 blocks   met, 0 errors
+93/93/93 no higher than 42/15/15, 1.5e-2    met, 0 vs 7               met, 0 vs 2
+93/93/93 no higher than 42/15/15, 1.7e-2    met, 6,046 vs 6,738       met, 11,104 vs 11,747
+93/93/93 no higher than 42/15/15, 1.9e-2    missed, 248,654 vs        missed, 409,463 vs
+                                            231,758                   379,144
 ==========================================  ========================  ==========================
 
 The comparisons before the guard ran 600 blocks on other seeds, so only the
 verdicts compare across the columns. With the guard each comparison ran
 1,000 blocks (seeds 2000 + BER x 1e4 and the next). At 1.9e-2 both profiles
 have collapsed (post-FEC BER 9.8e-3 and 1.05e-2), and 93/93/93 stays worse.
-
-The one error left at 1.4e-2 (chunk 2, block 510, row 11, column 33) is a
-channel error that no pass changed. Its row held five errors at R4 and R5
-and its column four at C5, so C5 could have repaired it, but it did not. The
-diagnosis does not record whether the guard refused that decode.

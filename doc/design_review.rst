@@ -196,12 +196,15 @@ pairs, no hard stage mid-decode on an aborted pair).
        column that bit leaves uncorrected. Every tile with a group
        difference of -7 or less is exposed, for both stages.
      - High
-     - The guard applies only where L_HARD - 18 < floor(i / 12) -
-       floor(p / 12), so a stage never refuses a bit whose own row flip has
-       not landed. Specification, model and RTL changed together.
-     - ``hiho_anchor_random`` (random pairs in decoding order, both stages,
-       against the bench's copy of the rule) and ``top_anchor_toggle``
-       pass; ``make correction`` was measured again with the limit
+     - Where the group difference is L_HARD - 18 or less, the one bit that
+       the anchoring row decode flipped is let through, so a stage never
+       refuses its own flip in flight. A plain lower limit on the difference
+       was tried first and left 8 errors at 1.4e-2 against none with the
+       exemption. Specification, model and RTL changed together.
+     - ``hiho_anchor_staircase`` and ``hiho_anchor_edges`` (flips in flight
+       let through, refusals on both sides of the limits) and
+       ``top_anchor_toggle``; ``make correction`` measured the rule at
+       0 errors in 10,000 blocks at 1.4e-2
    * - 2
      - A COMMIT that enables stage 5 or clears bypass between B(n-1) and
        B(n) leaves P(n-1) without anchors, so the guard first acts in

@@ -88,10 +88,10 @@ the RTL.
 |---|---|---|---|
 | Throughput | one block per 18 cycles in every profile | met: every full-rate top test takes a row group every cycle | `make test` (`top_full_*`) |
 | Latency at full rate | at most 220 cycles, fixed | 218 cycles in every profile (214 ticks + 4) | `make test` (`top_full_rate`) |
-| 42/15/15, both hard stages, 1.4e-2, 10,000 blocks | no post-FEC error | missed: 8 errors in 8 blocks (2.1e-8); 16 in 15 blocks before the anchor guard | `make correction` |
-| 93/93/93 vs 42/15/15 at 1.5e-2 (1,000 blocks) | no higher | met: 0 against 6 errors | `make correction` |
-| 93/93/93 vs 42/15/15 at 1.7e-2 (1,000 blocks) | no higher | met: 11,249 against 12,025 errors | `make correction` |
-| 93/93/93 vs 42/15/15 at 1.9e-2 (1,000 blocks) | no higher | missed: 411,399 against 379,938 errors | `make correction` |
+| 42/15/15, both hard stages, 1.4e-2, 10,000 blocks | no post-FEC error | met: 0 errors; 16 in 15 blocks before the anchor guard | `make correction` |
+| 93/93/93 vs 42/15/15 at 1.5e-2 (1,000 blocks) | no higher | met: 0 against 2 errors | `make correction` |
+| 93/93/93 vs 42/15/15 at 1.7e-2 (1,000 blocks) | no higher | met: 11,104 against 11,747 errors | `make correction` |
+| 93/93/93 vs 42/15/15 at 1.9e-2 (1,000 blocks) | no higher | missed: 409,463 against 379,144 errors | `make correction` |
 | Line coverage of the RTL | 90% | 96.3% (1,371 of 1,424) | `make coverage` |
 | Branch coverage of the RTL | 90% | 96.8% (244 of 252) | `make coverage` |
 | Test plan cover points | all hit | 37 of 37 | `make coverage` |
@@ -100,10 +100,11 @@ Both correction profiles use alpha 8, 10, 12 and beta 8, 10, 12 and the
 reset HARD value 0xB (both hard stages, anchor guard in stage 5). Before the
 anchor guard every residual error at 1.4e-2 was a correct bit flipped by a
 C5 miscorrection, and none was a stall; `doc/correction.rst` gives the
-classification and the guards that were tried. The 8 errors left are C5
-miscorrections again. Without the guard's lower limit on the group
-difference the same run gave 1 error, but that form refuses some correct
-repairs (design review of the anchor guard, finding 1). The schedule sweep
+classification and the guards that were tried. The first form of the guard
+left 1 error, and it refused some correct repairs (design review of the
+anchor guard, finding 1). A lower limit on the group difference fixed that
+and left 8 errors; letting only the row's own flip in flight through, the
+shipped rule, leaves none. The schedule sweep
 of `make correction` set the schedule constants, L_SOFT 22 with e_s 7, 7, 7, 2.
 The coverage figures are from one run of the coverage group on the
 instrumented top-level build and the unit builds, before the anchor guard's
@@ -187,7 +188,10 @@ cycle (`make test`). Under 35% random input gaps the latency is 578 to 697
 cycles and always 214 ticks, with the same output as at full rate
 (`top_random_gaps`). Line, branch and cover-point coverage from the unit
 tests and the top-level tests (`make coverage`, `dv/coverage/README.rst`).
-MUTANTS_LINE Twelve unbounded proofs of delivery order, epochs, window
+The mutant table holds 19 rows of the lane, register block, ingress, egress
+and hard stage: 18 killed and one waived as invisible at the ports
+(`make mutants`). Two rows left the table, one that does not build and one
+whose line is gone. Twelve unbounded proofs of delivery order, epochs, window
 write budgets and hard-plane read hazards, at the full control geometry with
 the data tied to zero, each also run as SVA in the simulator
 (`make formal`, `dv/formal/README.rst`). Outside CI, `make test-long` runs
@@ -199,8 +203,9 @@ every block 18 cycles apart, final epoch 1000) and a long counter run.
 Each line is a missed target, a failing test or a part not yet built.
 
 - At 1.9e-2 the 93/93/93 profile leaves more errors than 42/15/15
-  (411,399 against 379,938 in 1,000 blocks, `make correction`). Both
-  decoders have collapsed there, at about 1e-2 post-FEC.
+  (409,463 against 379,144 in 1,000 blocks, `make correction`). Both
+  decoders have collapsed there, at about 1e-2 post-FEC. Two schedules and
+  the anchor guard were tried.
 - The full-size top-level tests (`make test-full-size`: `top_full_max`,
   `top_tp_step`, `top_llr_saturated` and `top_commit_random` at
   TP_LANES = 93, and `top_commit_1000_tp93` in `make test-long`) have not
@@ -242,6 +247,11 @@ Each line is a missed target, a failing test or a part not yet built.
   no parameter that reduces their size. No netlist of the top was
   simulated. The layouts predate the soft-stage re-pipelining of the
   selector.
+- The mutant shares of the window, LRP finder and selector (12 of the 30
+  rows) are not drawn. Their tests need a 4-lane soft stage build of about
+  5 CPU-minutes per mutant and a top-level build of about 20 per window
+  mutant, which CI's budget does not hold while the simulator compiles each
+  parameterized selector instance into the top.
 - `make formal` took 22 minutes on a machine shared with other jobs, where
   CI gives the group 10; on an idle machine it took 4.5 minutes before two
   proofs were added.
