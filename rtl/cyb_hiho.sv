@@ -248,7 +248,7 @@ module cyb_hiho
   own_flip_t [LastGroup-1:0][CW_PER_TICK-1:0] own_fill_q;
   logic                                       last_group;
 
-  assign last_group = ctl_q[DELAY-1].valid && (ctl_q[DELAY-1].group == LastGroup);
+  assign last_group = ctl_q[DELAY-1].valid && (ctl_q[DELAY-1].group == group_t'(LastGroup));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

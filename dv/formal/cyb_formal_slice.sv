@@ -293,14 +293,15 @@ module cyb_formal_slice
     assign copy_ok = (plane_copy.valid == valid[CopySource]) && (!plane_copy.valid
         || ((plane_copy.tag == tag[CopySource]) && (plane_copy.group == group[CopySource])));
     assign update_ok = !plane_update.valid || (valid[UpdateSource] && update_older
-        && (plane_update.tag == tag_prev(tag[UpdateSource]))
-        && (plane_update.group == group[UpdateSource]));
+        && (plane_update.tag == tag_prev(
+        tag[UpdateSource]
+    )) && (plane_update.group == group[UpdateSource]));
 
     always_comb begin
       for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
-        update_tile_ok[bank] = (plane_update.mask[bank] == '0) || (int'(bank_addr(
-            plane_update.group, 1'b1, bank
-        )) <= int'(plane_update.group) + UPDATE_SPAN);
+        update_tile_ok[bank] = (plane_update.mask[bank] == '0) ||
+            (int'(bank_addr(plane_update.group, 1'b1, bank)) <=
+             int'(plane_update.group) + UPDATE_SPAN);
       end
     end
 

@@ -52,7 +52,8 @@ module cyb_ctrl
 
   // The netlist is built at TP_MAX lanes only.
   initial begin
-    if (TP_LANES != TP_MAX) $fatal(1, "netlist built for TP_LANES = %0d, bench asks %0d", TP_MAX, TP_LANES);
+    if (TP_LANES != TP_MAX)
+      $fatal(1, "netlist built for TP_LANES = %0d, bench asks %0d", TP_MAX, TP_LANES);
   end
 
   // Known control outputs
@@ -63,8 +64,9 @@ module cyb_ctrl
 
   always @(posedge clk_i) begin
     if (released_q && $isunknown({pready_o, pslverr_o, irq_o, active_o, epoch_o})) begin
-      $error("netlist control output unknown after reset: pready %b pslverr %b irq %b active %h epoch %h",
-             pready_o, pslverr_o, irq_o, active_o, epoch_o);
+      $error(
+          "netlist control output unknown after reset: pready %b pslverr %b irq %b active %h epoch %h",
+          pready_o, pslverr_o, irq_o, active_o, epoch_o);
     end
     released_q <= (rst_ni === 1'b1);
   end
