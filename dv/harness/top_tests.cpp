@@ -571,7 +571,10 @@ void toggle_test(const TestRun& run, Toggle what) {
   bench->finish();
   check_delivered(*bench, sent);
   check_full_rate(*bench);
-  report_stream(*bench, bypass ? "bypass toggling" : "hard stages toggling");
+  const char* what_text = what == Toggle::kBypass ? "bypass toggling"
+                          : what == Toggle::kHard ? "hard stages toggling"
+                                                  : "anchor guards toggling";
+  report_stream(*bench, what_text);
 }
 
 void test_bypass_toggle(const TestRun& run) { toggle_test(run, Toggle::kBypass); }
