@@ -108,7 +108,7 @@ endef
 COV_HIHO_RUNS := $(addprefix cov_hiho_,$(HIHO_CASES))
 $(COV_HIHO_RUNS): cov_hiho_%:
 	$(call cov_run,$@,$(COV_HIHO) --case $* --name $@ --seed $(HIHO_SEED) \
-	  +verilator+rand+reset+2 +verilator+seed+$(HIHO_SEED))
+	  --anchor-file $(HIHO_ANCHOR_CASE) +verilator+rand+reset+2 +verilator+seed+$(HIHO_SEED))
 
 COV_FRONT_RUNS := $(addprefix cov_front_unit_s,$(FRONT_SEEDS))
 $(COV_FRONT_RUNS): cov_front_unit_s%:
