@@ -92,9 +92,9 @@ the RTL.
 | 93/93/93 vs 42/15/15 at 1.5e-2 (1,000 blocks) | no higher | met: 0 against 2 errors | `make correction` |
 | 93/93/93 vs 42/15/15 at 1.7e-2 (1,000 blocks) | no higher | met: 11,104 against 11,747 errors | `make correction` |
 | 93/93/93 vs 42/15/15 at 1.9e-2 (1,000 blocks) | no higher | missed: 409,463 against 379,144 errors | `make correction` |
-| Line coverage of the RTL | 90% | 96.3% (1,371 of 1,424) | `make coverage` |
-| Branch coverage of the RTL | 90% | 96.8% (244 of 252) | `make coverage` |
-| Test plan cover points | all hit | 37 of 37 | `make coverage` |
+| Line coverage of the RTL | 90% | 97.6% (1,450 of 1,485) | `make coverage` |
+| Branch coverage of the RTL | 90% | 96.6% (257 of 266) | `make coverage` |
+| Test plan cover points | all hit | 39 of 39 | `make coverage` |
 
 Both correction profiles use alpha 8, 10, 12 and beta 8, 10, 12 and the
 reset HARD value 0xB (both hard stages, anchor guard in stage 5). Before the
@@ -106,9 +106,8 @@ anchor guard, finding 1). A lower limit on the group difference fixed that
 and left 8 errors; letting only the row's own flip in flight through, the
 shipped rule, leaves none. The schedule sweep
 of `make correction` set the schedule constants, L_SOFT 22 with e_s 7, 7, 7, 2.
-The coverage figures are from one run of the coverage group on the
-instrumented top-level build and the unit builds, before the anchor guard's
-cover point was added.
+The coverage figures are from the coverage group of a `.ci/run` on the
+development machine, on the instrumented top-level build and the unit builds.
 
 Unit synthesis at the slow corner, 480 MHz, with boundary constraints
 (`make synth-<unit>`, full-size parameters). The verdict of the flow is the
@@ -188,8 +187,8 @@ cycle (`make test`). Under 35% random input gaps the latency is 578 to 697
 cycles and always 214 ticks, with the same output as at full rate
 (`top_random_gaps`). Line, branch and cover-point coverage from the unit
 tests and the top-level tests (`make coverage`, `dv/coverage/README.rst`).
-The mutant table holds 19 rows of the lane, register block, ingress, egress
-and hard stage: 18 killed and one waived as invisible at the ports
+The mutant table holds 18 rows of the lane, register block, ingress, egress
+and hard stage: 17 killed and one waived as invisible at the ports
 (`make mutants`). Two rows left the table, one that does not build and one
 whose line is gone. Twelve unbounded proofs of delivery order, epochs, window
 write budgets and hard-plane read hazards, at the full control geometry with
