@@ -246,14 +246,14 @@ Each line is a missed target, a failing test or a part not yet built.
   no parameter that reduces their size. No netlist of the top was
   simulated. The layouts predate the soft-stage re-pipelining of the
   selector.
+- CI is near an hour, against the aim of half an hour. A `.ci/run` with its
+  builds already made took 26 minutes, and the instrumented top-level build
+  at TP_LANES = 4 alone took 22 minutes in a clean run.
 - The mutant shares of the window, LRP finder and selector (12 of the 30
   rows) are not drawn. Their tests need a 4-lane soft stage build of about
   5 CPU-minutes per mutant and a top-level build of about 20 per window
   mutant, which CI's budget does not hold while the simulator compiles each
   parameterized selector instance into the top.
-- `make formal` took 22 minutes on a machine shared with other jobs, where
-  CI gives the group 10; on an idle machine it took 4.5 minutes before two
-  proofs were added.
 - The simulator reports no hits inside six package functions that the tests
   run (`gf_mul`, `gf_sq`, `gf_sq_n`, `gf_inv`, `gf_sqrt`, `soft_input`), so
   the coverage figures count them as missed lines.
