@@ -68,7 +68,7 @@ define run_group
 endef
 
 .PHONY: lint test elab synth format
-.PHONY: correction model coverage formal pnr pnr-table pnr-netlist-cyb_ctrl pnr-netlist-front mutants tool-versions clean
+.PHONY: correction model coverage formal pnr pnr-table mutants tool-versions clean
 
 # ---------------------------------------------------------------------------
 # lint
@@ -314,55 +314,7 @@ pnr-$(1):
 endef
 $(foreach u,$(PNR_UNITS),$(eval $(call pnr_unit,$(u))))
 
-# Netlist test: the synthesis netlist of cyb_ctrl, renamed and wrapped by
-# dv/netlist, runs under the unit testbench of cyb_ctrl from X with the
-# PDK's cell models. The wrapper fails the run on an unknown control output
-# after reset. No netlist of the top has been simulated, at either shipped
-# size. Each unit's netlist runs under its own unit testbench instead.
-NETLIST_DIR := $(PNR_DIR)/netlist
-NETLIST_CELLS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
-	$(PLATFORM_DIR)/verilog/stdcell/empty.v
-NETLIST_SEED ?= 1
-PNR_NETLIST_TESTS := pnr-netlist-cyb_ctrl pnr-netlist-front
-
-pnr-netlist-cyb_ctrl:
-	@rm -rf $(NETLIST_DIR)/cyb_ctrl
-	@mkdir -p $(NETLIST_DIR)/cyb_ctrl
-	@sed 's/^module cyb_ctrl(/module cyb_ctrl_netlist(/' $(PNR_DIR)/cyb_ctrl/synth/cyb_ctrl.v \
-	  >$(NETLIST_DIR)/cyb_ctrl/cyb_ctrl_netlist.v
-	@printf '%s\n' $(abspath $(NETLIST_CELLS)) $(abspath $(NETLIST_DIR)/cyb_ctrl/cyb_ctrl_netlist.v) \
-	  +incdir+$(abspath $(RTL_DIR)) +incdir+$(abspath dv/unit/ctrl) \
-	  $(abspath $(RTL_DIR)/cyb_pkg.sv $(RTL_DIR)/cyb_reset_sync.sv dv/netlist/cyb_ctrl_netlist.sv \
-	    dv/unit/ctrl/ctrl_bench.sv dv/unit/ctrl/tb_cyb_ctrl.sv) >$(NETLIST_DIR)/cyb_ctrl/files.f
-	@$(RUN_CHECK) --timeout $(TEST_TIMEOUT) pnr-netlist netlist-cyb_ctrl -- bash -c '\
-	  $(call netlist_sim_command,$(NETLIST_DIR)/cyb_ctrl/files.f,tb_cyb_ctrl,$(NETLIST_SEED)) \
-	    +seed=$(NETLIST_SEED) >$(NETLIST_DIR)/cyb_ctrl/run.log 2>&1; status=$$?; \
-	  grep -E "^(PASS|FAIL) " $(NETLIST_DIR)/cyb_ctrl/run.log; \
-	  [[ $$status -eq 0 ]] && grep -q "^PASS " $(NETLIST_DIR)/cyb_ctrl/run.log && \
-	    ! grep -q "^FAIL " $(NETLIST_DIR)/cyb_ctrl/run.log'
-
-# The front units' netlists (ingress, descriptor ring, egress) run together
-# under the front testbench, synthesized here at full size. The ingress is
-# not laid out, but its netlist is simulated.
-NETLIST_FRONT := cyb_ingress cyb_desc_ring cyb_egress
-NETLIST_FRONT_DIR := $(NETLIST_DIR)/front
-
-pnr-netlist-front:
-	@rm -rf $(NETLIST_FRONT_DIR)
-	@mkdir -p $(NETLIST_FRONT_DIR)
-	@$(foreach u,$(NETLIST_FRONT),CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(SYNTH_TIMEOUT) \
-	  pnr-netlist synth-netlist-$(u) -- $(call pnr_synth_command,$(u),$(NETLIST_FRONT_DIR)/$(u));)
-	@printf '%s\n' $(abspath $(NETLIST_CELLS)) \
-	  $(foreach u,$(NETLIST_FRONT),$(abspath $(NETLIST_FRONT_DIR)/$(u)/$(u).v)) \
-	  +incdir+$(abspath $(RTL_DIR)) \
-	  $(abspath $(RTL_DIR)/cyb_pkg.sv $(RTL_DIR)/cyb_clock_gate.sv $(RTL_DIR)/cyb_reset_sync.sv \
-	    $(RTL_DIR)/cyb_sched.sv dv/netlist/netlist_known.sv dv/netlist/front_known.sv \
-	    dv/unit/front/tb_front.sv) >$(NETLIST_FRONT_DIR)/files.f
-	@$(RUN_CHECK) --timeout $(TEST_TIMEOUT) pnr-netlist netlist-front -- bash -c '\
-	  $(call netlist_sim_command,$(NETLIST_FRONT_DIR)/files.f,tb_front,$(NETLIST_SEED)) \
-	    +seed=$(NETLIST_SEED) >$(NETLIST_FRONT_DIR)/run.log 2>&1; status=$$?; \
-	  tail -n 5 $(NETLIST_FRONT_DIR)/run.log; \
-	  [[ $$status -eq 0 ]] && grep -q "^PASS front_unit" $(NETLIST_FRONT_DIR)/run.log'
+include dv/netlist/netlist.mk
 
 # mutants: each drawn fault that names its test, applied to a copy of the RTL.
 # Two run at a time with one compile job each, to stay within the shared

@@ -1,0 +1,188 @@
+# Netlist tests of make pnr, included by the top Makefile
+#
+# Each synthesized netlist runs in the four-state simulator from X with the
+# PDK's cell models, and every control output must be known from the first
+# edge after reset. dv/netlist/README.rst says why the top is not run and
+# what each test covers.
+
+NETLIST_DIR := $(PNR_DIR)/netlist
+NETLIST_CELLS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+	$(PLATFORM_DIR)/verilog/stdcell/empty.v
+NETLIST_SEED ?= 1
+NETLIST_TIMEOUT ?= $(TEST_TIMEOUT)
+PNR_NETLIST_TESTS := pnr-netlist-cyb_ctrl pnr-netlist-front pnr-netlist-bch_lane pnr-netlist-hiho
+
+.PHONY: pnr-netlist $(PNR_NETLIST_TESTS) pnr-netlist-table
+
+pnr-netlist:
+	@rm -rf $(CHECK_DIR)/pnr-netlist
+	-@$(MAKE) --no-print-directory -k $(PNR_NETLIST_TESTS)
+	@$(MAKE) --no-print-directory pnr-netlist-table
+	@$(RUN_CHECK) --sum pnr-netlist
+
+# Simulation of file list $(1) with top $(2) and the plusargs $(3). The
+# wall time and peak memory of the run go to the check's log.
+netlist_run = /usr/bin/time -f "run time %e s, peak memory %M kB" \
+	$(call netlist_sim_command,$(1),$(2),$(NETLIST_SEED)) $(3)
+
+# ---------------------------------------------------------------------------
+# Register block: the layout run's synthesis netlist, renamed and wrapped by
+# cyb_ctrl_netlist.sv, under the unit testbench of cyb_ctrl
+
+pnr-netlist-cyb_ctrl:
+	@rm -rf $(NETLIST_DIR)/cyb_ctrl
+	@mkdir -p $(NETLIST_DIR)/cyb_ctrl
+	@sed 's/^module cyb_ctrl(/module cyb_ctrl_netlist(/' $(PNR_DIR)/cyb_ctrl/synth/cyb_ctrl.v \
+	  >$(NETLIST_DIR)/cyb_ctrl/cyb_ctrl_netlist.v
+	@printf '%s\n' $(abspath $(NETLIST_CELLS)) $(abspath $(NETLIST_DIR)/cyb_ctrl/cyb_ctrl_netlist.v) \
+	  +incdir+$(abspath $(RTL_DIR)) +incdir+$(abspath dv/unit/ctrl) \
+	  $(abspath $(RTL_DIR)/cyb_pkg.sv $(RTL_DIR)/cyb_reset_sync.sv dv/netlist/cyb_ctrl_netlist.sv \
+	    dv/unit/ctrl/ctrl_bench.sv dv/unit/ctrl/tb_cyb_ctrl.sv) >$(NETLIST_DIR)/cyb_ctrl/files.f
+	@$(RUN_CHECK) --timeout $(NETLIST_TIMEOUT) pnr-netlist netlist-cyb_ctrl -- bash -c '\
+	  $(call netlist_run,$(NETLIST_DIR)/cyb_ctrl/files.f,tb_cyb_ctrl,+seed=$(NETLIST_SEED)) \
+	    >$(NETLIST_DIR)/cyb_ctrl/run.log 2>&1; status=$$?; \
+	  grep -E "^(PASS|FAIL) |^run time" $(NETLIST_DIR)/cyb_ctrl/run.log; \
+	  [[ $$status -eq 0 ]] && grep -q "^PASS " $(NETLIST_DIR)/cyb_ctrl/run.log && \
+	    ! grep -q "^FAIL " $(NETLIST_DIR)/cyb_ctrl/run.log'
+
+# ---------------------------------------------------------------------------
+# Ingress, descriptor ring and egress together under the front testbench,
+# synthesized here at full size. The ingress is not laid out, but its
+# netlist is simulated.
+
+NETLIST_FRONT := cyb_ingress cyb_desc_ring cyb_egress
+NETLIST_FRONT_DIR := $(NETLIST_DIR)/front
+
+pnr-netlist-front:
+	@rm -rf $(NETLIST_FRONT_DIR)
+	@mkdir -p $(NETLIST_FRONT_DIR)
+	@$(foreach u,$(NETLIST_FRONT),CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(SYNTH_TIMEOUT) \
+	  pnr-netlist synth-netlist-$(u) -- $(call pnr_synth_command,$(u),$(NETLIST_FRONT_DIR)/$(u));)
+	@printf '%s\n' $(abspath $(NETLIST_CELLS)) \
+	  $(foreach u,$(NETLIST_FRONT),$(abspath $(NETLIST_FRONT_DIR)/$(u)/$(u).v)) \
+	  +incdir+$(abspath $(RTL_DIR)) \
+	  $(abspath $(RTL_DIR)/cyb_pkg.sv $(RTL_DIR)/cyb_clock_gate.sv $(RTL_DIR)/cyb_reset_sync.sv \
+	    $(RTL_DIR)/cyb_sched.sv dv/netlist/netlist_known.sv dv/netlist/front_known.sv \
+	    dv/unit/front/tb_front.sv) >$(NETLIST_FRONT_DIR)/files.f
+	@$(RUN_CHECK) --timeout $(NETLIST_TIMEOUT) pnr-netlist netlist-front -- bash -c '\
+	  $(call netlist_run,$(NETLIST_FRONT_DIR)/files.f,tb_front,+seed=$(NETLIST_SEED)) \
+	    >$(NETLIST_FRONT_DIR)/run.log 2>&1; status=$$?; \
+	  grep "^run time" $(NETLIST_FRONT_DIR)/run.log; \
+	  tail -n 5 $(NETLIST_FRONT_DIR)/run.log; \
+	  [[ $$status -eq 0 ]] && grep -q "^PASS front_unit" $(NETLIST_FRONT_DIR)/run.log'
+
+# ---------------------------------------------------------------------------
+# Units whose unit tests drive them from C++: the lane and the hard stage.
+#
+# The RTL unit test runs once more with netlist_record.sv bound to the unit,
+# which writes the unit's ports at every falling clock edge. That run must
+# pass against the model as usual. netlist_replay.sv then drives the
+# netlist with the same inputs from X and compares its outputs with the
+# RTL's, cycle by cycle. The test benches' own checks stay in C++ because the
+# four-state simulator runs a C++ harness in two states only.
+
+NETLIST_TRACE_DIR := $(NETLIST_DIR)/rtl
+NETLIST_RECORD := dv/netlist/netlist_record.sv
+NETLIST_REPLAY := dv/netlist/netlist_replay.sv
+
+# File list of a replay: $(1) list, $(2) netlist, $(3) testbench
+netlist_replay_list = printf '%s\n' $(abspath $(NETLIST_CELLS)) $(abspath $(2)) \
+	$(abspath $(RTL_DIR)/cyb_pkg.sv $(NETLIST_REPLAY) $(3)) >$(1)
+
+# Replay check $(1) of trace $(2) on file list $(3) with top $(4)
+netlist_replay_check = $(RUN_CHECK) --expect --timeout $(NETLIST_TIMEOUT) pnr-netlist $(1) -- \
+	$(call netlist_run,$(3),$(4),+trace=$(abspath $(2)) +name=$(1))
+
+# RTL run that must report "PASS $(2)", in folder $(1), by command $(3)
+netlist_trace_run = mkdir -p $(1) && cd $(1) && $(3) >rtl.log 2>&1; status=$$?; \
+	grep -E "^(PASS|FAIL) " rtl.log; [[ $$status -eq 0 ]] && grep -qx "PASS $(2)" rtl.log && \
+	[[ -s ports.trace ]]
+
+# BCH lane, every phase of its unit test
+
+NETLIST_LANE_DIR := $(NETLIST_DIR)/bch_lane
+NETLIST_LANE_SIM := $(NETLIST_TRACE_DIR)/bch_lane/Vtb
+
+$(NETLIST_LANE_SIM): $(BCH_RTL) $(BCH_TB)/tb_bch_lane.cpp $(BCH_DEPS) $(NETLIST_RECORD) \
+    dv/netlist/bch_lane_record.sv
+	@mkdir -p $(@D)
+	@$(BCH_VERILATOR) --top-module cyb_bch_lane -Mdir $(@D) -o Vtb $(BCH_RTL) \
+	  $(NETLIST_RECORD) dv/netlist/bch_lane_record.sv \
+	  $(abspath $(BCH_TB)/tb_bch_lane.cpp $(BCH_MODEL_SRC)) >$(@D)/build.log 2>&1 \
+	  || { tail -n 30 $(@D)/build.log; rm -f $@; exit 1; }
+
+pnr-netlist-bch_lane:
+	@rm -rf $(NETLIST_LANE_DIR)
+	@mkdir -p $(NETLIST_LANE_DIR)
+	@CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(SYNTH_TIMEOUT) pnr-netlist synth-netlist-cyb_bch_lane -- \
+	  $(call synth_command,cyb_bch_lane,$(NETLIST_LANE_DIR)/synth)
+	@CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(NETLIST_TIMEOUT) pnr-netlist trace-bch_lane -- \
+	  bash -c '$(MAKE) --no-print-directory $(NETLIST_LANE_SIM) && \
+	  $(call netlist_trace_run,$(NETLIST_LANE_DIR)/trace,bch_lane,$(abspath $(NETLIST_LANE_SIM)) $(BCH_RUN_ARGS))'
+	@$(call netlist_replay_list,$(NETLIST_LANE_DIR)/files.f,$(NETLIST_LANE_DIR)/synth/cyb_bch_lane.v,\
+	  dv/netlist/tb_bch_lane_netlist.sv)
+	@$(call netlist_replay_check,netlist-bch_lane,$(NETLIST_LANE_DIR)/trace/ports.trace,\
+	  $(NETLIST_LANE_DIR)/files.f,tb_bch_lane_netlist)
+
+# Hard stage: every case of its unit test on the STAGE = 0 netlist, each from
+# X, and the all-case run of hiho_stage1 on a STAGE = 1 netlist
+
+NETLIST_HIHO_DIR := $(NETLIST_DIR)/hiho
+NETLIST_HIHO_CASES ?= $(HIHO_CASES)
+SYNTH_TOP_cyb_hiho_stage1 := cyb_hiho
+SYNTH_PARAMS_cyb_hiho_stage1 := STAGE=1
+
+define netlist_hiho_build
+$(NETLIST_TRACE_DIR)/hiho_stage$(1)/Vtb_hiho: $(HIHO_RTL) $(HIHO_SRC)/tb_hiho.sv $(HIHO_SRC)/tb_hiho.cpp \
+    $(MODEL_LIB) dv/model/cyb_code.h dv/model/cyb_consts.h $(NETLIST_RECORD) dv/netlist/hiho_record.sv
+	@mkdir -p $$(@D)
+	@$(HIHO_VERILATOR) -GSTAGE=$(1) -Mdir $$(@D) -o Vtb_hiho $(HIHO_RTL) $(HIHO_SRC)/tb_hiho.sv \
+	  $(NETLIST_RECORD) dv/netlist/hiho_record.sv \
+	  $(abspath $(HIHO_SRC)/tb_hiho.cpp) >$$(@D)/build.log 2>&1 \
+	  || { tail -n 30 $$(@D)/build.log; rm -f $$@; exit 1; }
+endef
+$(eval $(call netlist_hiho_build,0))
+$(eval $(call netlist_hiho_build,1))
+
+# RTL run of hiho case $(2) on STAGE $(1) with seed $(3), into folder $(4)
+netlist_hiho_trace = $(call netlist_trace_run,$(4),$(5),$(abspath \
+	$(NETLIST_TRACE_DIR)/hiho_stage$(1)/Vtb_hiho) --case $(2) --name $(5) --seed $(3) \
+	--anchor-file $(HIHO_ANCHOR_CASE) +verilator+rand+reset+2 +verilator+seed+$(3))
+
+pnr-netlist-hiho:
+	@rm -rf $(NETLIST_HIHO_DIR)
+	@mkdir -p $(NETLIST_HIHO_DIR)
+	@CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(SYNTH_TIMEOUT) pnr-netlist synth-netlist-cyb_hiho -- \
+	  $(call synth_command,cyb_hiho,$(NETLIST_HIHO_DIR)/stage0)
+	@CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(SYNTH_TIMEOUT) pnr-netlist synth-netlist-cyb_hiho_stage1 -- \
+	  $(call synth_command,cyb_hiho_stage1,$(NETLIST_HIHO_DIR)/stage1)
+	@$(call netlist_replay_list,$(NETLIST_HIHO_DIR)/stage0/files.f,$(NETLIST_HIHO_DIR)/stage0/cyb_hiho.v,\
+	  dv/netlist/tb_hiho_netlist.sv)
+	@$(call netlist_replay_list,$(NETLIST_HIHO_DIR)/stage1/files.f,$(NETLIST_HIHO_DIR)/stage1/cyb_hiho.v,\
+	  dv/netlist/tb_hiho_netlist.sv)
+	@CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(NETLIST_TIMEOUT) pnr-netlist build-trace-hiho -- \
+	  $(MAKE) --no-print-directory $(foreach s,0 1,$(NETLIST_TRACE_DIR)/hiho_stage$(s)/Vtb_hiho)
+	@$(foreach c,$(NETLIST_HIHO_CASES),\
+	  CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(NETLIST_TIMEOUT) pnr-netlist trace-hiho_$(c) -- \
+	    bash -c '$(call netlist_hiho_trace,0,$(c),$(HIHO_SEED),$(NETLIST_HIHO_DIR)/$(c),hiho_$(c))'; \
+	  CHECK_KEEP_GOING=1 $(call netlist_replay_check,netlist-hiho_$(c),$(NETLIST_HIHO_DIR)/$(c)/ports.trace,\
+	    $(NETLIST_HIHO_DIR)/stage0/files.f,tb_hiho_netlist);)
+	@CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(NETLIST_TIMEOUT) pnr-netlist trace-hiho_stage1 -- \
+	  bash -c '$(call netlist_hiho_trace,1,all,$(HIHO_SEED_STAGE1),$(NETLIST_HIHO_DIR)/stage1_all,hiho_stage1)'
+	@$(call netlist_replay_check,netlist-hiho_stage1,$(NETLIST_HIHO_DIR)/stage1_all/ports.trace,\
+	  $(NETLIST_HIHO_DIR)/stage1/files.f,tb_hiho_netlist)
+
+# ---------------------------------------------------------------------------
+# Table of the replays and simulator runs from their check logs
+
+pnr-netlist-table:
+	@mkdir -p $(NETLIST_DIR)
+	@{ printf 'check\tcycles\tresult\tseconds\tpeak_kB\n'; \
+	  for result in $(CHECK_DIR)/pnr-netlist/netlist-*.result; do \
+	    [[ -e $$result ]] || continue; \
+	    name=$$(basename $$result .result); log=$${result%.result}.log; \
+	    cycles=$$(sed -n "s/^$$name: \([0-9]*\) cycles.*/\1/p" $$log | head -n 1); \
+	    usage=$$(sed -n 's/^run time \([0-9.]*\) s, peak memory \([0-9]*\) kB$$/\1\t\2/p' $$log | tail -n 1); \
+	    printf '%s\t%s\t%s\t%s\n' $$name "$${cycles:--}" $$(<$$result) "$${usage:--	-}"; \
+	  done; } >$(NETLIST_DIR)/summary.tsv
+	@column -t -s $$'\t' $(NETLIST_DIR)/summary.tsv
