@@ -1,16 +1,12 @@
-# Netlist tests of make pnr, included by the top Makefile
-#
-# Each synthesized netlist runs in the four-state simulator from X with the
-# PDK's cell models, and every control output must be known from the first
-# edge after reset. dv/netlist/README.rst says why the top is not run and
-# what each test covers.
+# Netlist tests of make pnr (dv/netlist/README.rst), included by the top Makefile
 
 NETLIST_DIR := $(PNR_DIR)/netlist
 NETLIST_CELLS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
 	$(PLATFORM_DIR)/verilog/stdcell/empty.v
 NETLIST_SEED ?= 1
 NETLIST_TIMEOUT ?= $(TEST_TIMEOUT)
-PNR_NETLIST_TESTS := pnr-netlist-cyb_ctrl pnr-netlist-front pnr-netlist-bch_lane pnr-netlist-hiho
+PNR_NETLIST_TESTS := pnr-netlist-cyb_ctrl pnr-netlist-front pnr-netlist-bch_lane pnr-netlist-hiho \
+	pnr-netlist-soft_stage
 
 .PHONY: pnr-netlist $(PNR_NETLIST_TESTS) pnr-netlist-table
 
@@ -77,9 +73,9 @@ pnr-netlist-front:
 # The RTL unit test runs once more with netlist_record.sv bound to the unit,
 # which writes the unit's ports at every falling clock edge. That run must
 # pass against the model as usual. netlist_replay.sv then drives the
-# netlist with the same inputs from X and compares its outputs with the
-# RTL's, cycle by cycle. The test benches' own checks stay in C++ because the
-# four-state simulator runs a C++ harness in two states only.
+# netlist with the same inputs from X and compares its control outputs and
+# checked data with the RTL's, cycle by cycle. The unit tests' checks stay in
+# C++, which the four-state simulator runs in two states only.
 
 NETLIST_TRACE_DIR := $(NETLIST_DIR)/rtl
 NETLIST_RECORD := dv/netlist/netlist_record.sv
@@ -144,7 +140,7 @@ endef
 $(eval $(call netlist_hiho_build,0))
 $(eval $(call netlist_hiho_build,1))
 
-# RTL run of hiho case $(2) on STAGE $(1) with seed $(3), into folder $(4)
+# RTL run of hiho case $(2) on STAGE $(1) with seed $(3), into folder $(4), named $(5)
 netlist_hiho_trace = $(call netlist_trace_run,$(4),$(5),$(abspath \
 	$(NETLIST_TRACE_DIR)/hiho_stage$(1)/Vtb_hiho) --case $(2) --name $(5) --seed $(3) \
 	--anchor-file $(HIHO_ANCHOR_CASE) +verilator+rand+reset+2 +verilator+seed+$(3))
@@ -171,6 +167,63 @@ pnr-netlist-hiho:
 	  bash -c '$(call netlist_hiho_trace,1,all,$(HIHO_SEED_STAGE1),$(NETLIST_HIHO_DIR)/stage1_all,hiho_stage1)'
 	@$(call netlist_replay_check,netlist-hiho_stage1,$(NETLIST_HIHO_DIR)/stage1_all/ports.trace,\
 	  $(NETLIST_HIHO_DIR)/stage1/files.f,tb_hiho_netlist)
+
+# Soft stage at four lanes, composed of its synthesized parts: the stage
+# with its slices and lanes as black boxes, then one netlist each of the LRP
+# codeword slice, the selector slice and the lane, which the stage's netlist
+# instantiates 12, 12 and 48 times. As one run, synthesis would hold some
+# 3.8 million cells.
+
+NETLIST_SOFT_DIR := $(NETLIST_DIR)/soft_stage
+NETLIST_SOFT_LANES := 4
+NETLIST_SOFT_GROUPS ?= 3000
+NETLIST_SOFT_RESET_AT ?= 1500
+NETLIST_SOFT_SEED ?= 13
+NETLIST_SOFT_SIM := $(NETLIST_TRACE_DIR)/soft_lanes$(NETLIST_SOFT_LANES)/Vtb_soft
+NETLIST_SOFT_PARTS := cyb_soft_stage_lanes4 cyb_lrp_codeword cyb_select_codeword_lanes4 cyb_bch_lane
+
+SYNTH_TOP_cyb_soft_stage_lanes4 := cyb_soft_stage
+SYNTH_PARAMS_cyb_soft_stage_lanes4 := LANES=$(NETLIST_SOFT_LANES)
+SYNTH_BLACKBOX_cyb_soft_stage_lanes4 := cyb_lrp_codeword cyb_select_codeword cyb_bch_lane
+SYNTH_TOP_cyb_select_codeword_lanes4 := cyb_select_codeword
+SYNTH_PARAMS_cyb_select_codeword_lanes4 := LANES=$(NETLIST_SOFT_LANES)
+
+netlist_part = $(NETLIST_SOFT_DIR)/$(1)/$(or $(SYNTH_TOP_$(1)),$(1)).v
+
+$(NETLIST_SOFT_SIM): $(SOFT_RTL) $(SOFT_SRC)/tb_soft.sv $(SOFT_SRC)/tb_soft.cpp $(SOFT_SRC)/soft.vlt \
+    $(SOFT_MODEL_LIB) $(RTL_DIR)/cyb_assert.svh $(NETLIST_RECORD) dv/netlist/soft_stage_record.sv
+	@mkdir -p $(@D)
+	@$(VERILATOR) --cc --exe --build --hierarchical -j $(JOBS) --assert \
+	  --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style --top-module tb_soft -GLANES=$(NETLIST_SOFT_LANES) -GSTAGE=0 \
+	  -Mdir $(@D) -o Vtb_soft $(SOFT_SRC)/soft.vlt \
+	  -CFLAGS "-O1 -std=c++17 -I$(abspath $(SOFT_MODEL_SRC)) -DSOFT_LANES=$(NETLIST_SOFT_LANES) -DSOFT_STAGE=0" \
+	  -LDFLAGS "$(abspath $(SOFT_MODEL_LIB))" \
+	  +incdir+$(RTL_DIR) $(SOFT_RTL) $(SOFT_SRC)/tb_soft.sv \
+	  $(NETLIST_RECORD) dv/netlist/soft_stage_record.sv \
+	  $(abspath $(SOFT_SRC)/tb_soft.cpp) >$(@D)/build.log 2>&1 \
+	  || { tail -n 30 $(@D)/build.log; rm -f $@; exit 1; }
+
+# The stage's netlist keeps the selector's lane count as an instance
+# parameter, which the selector's own netlist no longer has.
+pnr-netlist-soft_stage:
+	@rm -rf $(NETLIST_SOFT_DIR)
+	@mkdir -p $(NETLIST_SOFT_DIR)
+	@$(foreach u,$(NETLIST_SOFT_PARTS),CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(SYNTH_TIMEOUT) \
+	  pnr-netlist synth-netlist-$(u) -- $(call synth_command,$(u),$(NETLIST_SOFT_DIR)/$(u));)
+	@sed "s/cyb_select_codeword #(.LANES(32'h0*$(NETLIST_SOFT_LANES)))/cyb_select_codeword/" \
+	  $(call netlist_part,cyb_soft_stage_lanes4) >$(NETLIST_SOFT_DIR)/cyb_soft_stage.v || true
+	@$(call netlist_replay_list,$(NETLIST_SOFT_DIR)/files.f,$(NETLIST_SOFT_DIR)/cyb_soft_stage.v \
+	  $(foreach u,$(filter-out cyb_soft_stage_lanes4,$(NETLIST_SOFT_PARTS)),$(call netlist_part,$(u))),\
+	  dv/netlist/tb_soft_stage_netlist.sv)
+	@CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(NETLIST_TIMEOUT) pnr-netlist trace-soft_stage -- \
+	  bash -c '$(MAKE) --no-print-directory $(NETLIST_SOFT_SIM) && \
+	  $(call netlist_trace_run,$(NETLIST_SOFT_DIR)/trace,soft_lanes$(NETLIST_SOFT_LANES),\
+	    $(abspath $(NETLIST_SOFT_SIM)) --name soft_lanes$(NETLIST_SOFT_LANES) --seed $(NETLIST_SOFT_SEED) \
+	    --groups $(NETLIST_SOFT_GROUPS) --reset-at $(NETLIST_SOFT_RESET_AT) \
+	    +verilator+seed+$(NETLIST_SOFT_SEED))'
+	@$(call netlist_replay_check,netlist-soft_stage,$(NETLIST_SOFT_DIR)/trace/ports.trace,\
+	  $(NETLIST_SOFT_DIR)/files.f,tb_soft_stage_netlist)
 
 # ---------------------------------------------------------------------------
 # Table of the replays and simulator runs from their check logs

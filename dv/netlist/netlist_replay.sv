@@ -72,8 +72,10 @@ module netlist_replay #(
     $finish;
   end
 
-  // Every known output bit must match the RTL, and every bit of care_i must
-  // be known, from the first edge after the reset has released.
+  // The bits of care_i must be known and equal to the RTL's, from the first
+  // edge after the reset has released. Other bits are not compared, because
+  // synthesis may merge registers or tie one to a constant, where the RTL
+  // register still holds its random start value.
   task automatic compare();
     cycles++;
     if (in_o[IN_WIDTH-1] === 1'b0) was_reset = 1'b1;
@@ -81,18 +83,18 @@ module netlist_replay #(
     if (!released) return;
 
     checked++;
-    difference = out_i ^ expected_o;
-    if ((|difference) === 1'b1) begin
-      mismatches++;
-      if (mismatches + unknowns <= ReportLimit) begin
-        $display("%s: cycle %0d: output bit %0d differs from the RTL", name, cycles, first_set(
-                 difference));
-      end
-    end else if ($isunknown(out_i & care_i)) begin
+    if ($isunknown(out_i & care_i)) begin
       unknowns++;
       if (mismatches + unknowns <= ReportLimit) begin
         $display("%s: cycle %0d: output bit %0d unknown", name, cycles, first_unknown(
                  out_i & care_i));
+      end
+    end else if ((out_i & care_i) != (expected_o & care_i)) begin
+      difference = (out_i ^ expected_o) & care_i;
+      mismatches++;
+      if (mismatches + unknowns <= ReportLimit) begin
+        $display("%s: cycle %0d: output bit %0d differs from the RTL", name, cycles, first_set(
+                 difference));
       end
     end
   endtask
