@@ -26,6 +26,14 @@ constexpr int kResultBits = 40;
 constexpr int kLrpNum = cyb::kLrpNum;
 
 // D_LANE of the package, given as +depth+N; zero when missing
+// The bench's own context takes the plusargs too, so that the random
+// initial state and its seed reach the model.
+inline VerilatedContext* new_context(int argc, char** argv) {
+  auto* context = new VerilatedContext;
+  context->commandArgs(argc, argv);
+  return context;
+}
+
 inline int lane_depth_arg() {
   const char* arg = Verilated::commandArgsPlusMatch("depth+");
   return (arg && *arg) ? std::atoi(arg + 7) : 0;

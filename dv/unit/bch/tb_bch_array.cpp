@@ -30,10 +30,10 @@ struct Group {
 
 class ArrayBench {
  public:
-  ArrayBench(int lanes, int depth)
+  ArrayBench(int lanes, int depth, int argc, char** argv)
       : lanes_(lanes),
         depth_(depth),
-        context_(new VerilatedContext),
+        context_(new_context(argc, argv)),
         dut_(new Vcyb_bch(context_.get())) {
     // a failed assertion marks the run and lets it finish its report
     context_->fatalOnError(false);
@@ -193,7 +193,7 @@ int main(int argc, char** argv) {
     return 1;
   }
   std::mt19937_64 rng(kSeed);
-  ArrayBench bench(lanes, depth);
+  ArrayBench bench(lanes, depth, argc, argv);
 
   // random tp, bubbles and chain starts
   std::vector<Group> random_groups;

@@ -28,8 +28,8 @@ struct Group {
 
 class LaneBench {
  public:
-  explicit LaneBench(int depth)
-      : depth_(depth), context_(new VerilatedContext), dut_(new Vcyb_bch_lane(context_.get())) {
+  LaneBench(int depth, int argc, char** argv)
+      : depth_(depth), context_(new_context(argc, argv)), dut_(new Vcyb_bch_lane(context_.get())) {
     // a failed assertion marks the run and lets it finish its report
     context_->fatalOnError(false);
     dut_->clk_i = 0;
@@ -331,7 +331,7 @@ int main(int argc, char** argv) {
     return 1;
   }
   std::mt19937_64 rng(kSeed);
-  LaneBench bench(depth);
+  LaneBench bench(depth, argc, argv);
 
   bench.run("bch_lane_words", 0, random_words(rng, 21000), rng, 10);
   bench.run("bch_lane_edges", 0, edge_words(rng), rng, 0);
