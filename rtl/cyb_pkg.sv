@@ -130,6 +130,22 @@ package cyb_pkg;
     gf_t [BCH_T-1:0] loc;
   } bch_result_t;
 
+  // reliability of each field element, indexed by locator
+  typedef mag_t [GF_ORDER:0] mag_table_t;
+
+  // candidate flip set: LRP part, and the corrections off the LRPs
+  typedef struct packed {
+    logic [LRP_NUM-1:0] lrp_flips;
+    logic [BCH_T-1:0]   keep;
+    gf_t [BCH_T-1:0]    loc;
+  } flip_set_t;
+
+  typedef struct packed {
+    logic      valid;
+    metric_t   metric;
+    flip_set_t flips;
+  } candidate_t;
+
   // decoding profile
   typedef struct packed {
     tp_t    tp;

@@ -12,6 +12,8 @@ cyb_bch.sv
 cyb_lrp_sort.sv
 cyb_lrp_codeword.sv
 cyb_lrp.sv
+cyb_select_lane.sv
+cyb_select_extrinsic.sv
 cyb_select_codeword.sv
 cyb_select.sv
 cyb_soft_stage.sv

@@ -1,10 +1,11 @@
 // Candidate selection and extrinsic of one codeword
 //
 // Each lane's candidate flips the LRPs of its pattern and the positions its
-// decoder corrects. We split that flip set into its LRP part, an 8-bit mask,
-// and the corrections that land off the LRPs, and sum the reliabilities of
-// both. A tree keeps the best candidate and the best one with another flip
-// set, and the last tick writes the Pyndiah extrinsic of all 432 positions.
+// decoder corrects. The lanes (cyb_select_lane) split that flip set into its
+// LRP part, an 8-bit mask, and the corrections that land off the LRPs, and sum
+// the reliabilities of both. A tree here keeps the best candidate and the best
+// one with another flip set, and cyb_select_extrinsic writes the Pyndiah
+// extrinsic of all 432 positions.
 
 module cyb_select_codeword
   import cyb_pkg::*;
@@ -25,19 +26,6 @@ module cyb_select_codeword
 
   localparam int unsigned NUM_ELEMENTS = 2 ** GF_M;
   localparam int unsigned EXT_DELAY = D_METRIC + D_BEST;
-
-  // flip set: LRP part, and the corrections off the LRPs
-  typedef struct packed {
-    logic [LRP_NUM-1:0] lrp_flips;
-    logic [BCH_T-1:0]   keep;
-    gf_t [BCH_T-1:0]    loc;
-  } flips_t;
-
-  typedef struct packed {
-    logic    valid;
-    metric_t metric;
-    flips_t  flips;
-  } candidate_t;
 
   // best candidate, and best with another flip set
   typedef struct packed {
@@ -79,12 +67,12 @@ module cyb_select_codeword
     end
   end
 
-  // Tick 1: reliability look-ups and LRP hits
+  // Ticks 1 and 2: LRP hits, reliability look-ups and metrics
 
-  mag_t [NUM_ELEMENTS-1:0] mag_by_loc;
-  gf_t  [     LRP_NUM-1:0] lrp_loc;
-  mag_t [     LRP_NUM-1:0] lrp_mag_d;
-  mag_t [     LRP_NUM-1:0] lrp_mag_q;
+  mag_table_t               mag_by_loc;
+  gf_t        [LRP_NUM-1:0] lrp_loc;
+  mag_t       [LRP_NUM-1:0] lrp_mag_d;
+  mag_t       [LRP_NUM-1:0] lrp_mag_q;
 
   // The table is a permutation of the reliabilities, so it is only wiring.
   for (genvar e = 0; e < NUM_ELEMENTS; e++) begin : g_element
@@ -103,75 +91,23 @@ module cyb_select_codeword
     assign lrp_mag_d[i] = (lrp_pos_i[i] < pos_t'(CW_LEN)) ? mag_i[lrp_pos_i[i]] : '0;
   end
 
-  typedef struct packed {
-    logic             valid;
-    flips_t           flips;
-    mag_t [BCH_T-1:0] corr_mag;
-  } lane_t;
-
-  // The lane leaves unused locators zero, in any of the four places, and
-  // zero is no locator. The reliability of a correction is looked up beside
-  // the LRP compare and masked by keep in tick 2, so the two stay parallel.
-  lane_t [LANES-1:0] lane_d;
-  lane_t [LANES-1:0] lane_q;
-
-  for (genvar k = 0; k < LANES; k++) begin : g_lane
-    lane_t lane;
-
-    always_comb begin
-      logic [LRP_NUM-1:0] lrp_hits;
-      logic               used;
-      logic               hit;
-
-      lrp_hits = '0;
-      lane.valid = result_i[k].ok && (tp_t'(k) < tp_i);
-      lane.flips.loc = result_i[k].loc;
-      for (int unsigned j = 0; j < BCH_T; j++) begin
-        used = result_i[k].loc[j] != '0;
-        hit  = 1'b0;
-        for (int unsigned i = 0; i < LRP_NUM; i++) begin
-          if (used && result_i[k].loc[j] == lrp_loc[i]) begin
-            lrp_hits[i] = 1'b1;
-            hit = 1'b1;
-          end
-        end
-        lane.flips.keep[j] = used && !hit;
-        lane.corr_mag[j]   = mag_by_loc[result_i[k].loc[j]];
-      end
-      // A correction on a flipped LRP cancels the flip.
-      lane.flips.lrp_flips = cyb_pattern_pkg::PATTERN[k] ^ lrp_hits;
-    end
-
-    assign lane_d[k] = lane;
-  end
-
   always_ff @(posedge clk_i) begin
-    lane_q    <= lane_d;
     lrp_mag_q <= lrp_mag_d;
   end
 
-  // Tick 2: metrics and the first tree level
-
   candidate_t [LANES-1:0] leaf;
 
-  for (genvar k = 0; k < LANES; k++) begin : g_metric
-    metric_t metric;
-
-    always_comb begin
-      metric = '0;
-      for (int unsigned i = 0; i < LRP_NUM; i++) begin
-        if (lane_q[k].flips.lrp_flips[i]) metric += metric_t'(lrp_mag_q[i]);
-      end
-      for (int unsigned j = 0; j < BCH_T; j++) begin
-        if (lane_q[k].flips.keep[j]) metric += metric_t'(lane_q[k].corr_mag[j]);
-      end
-    end
-
-    assign leaf[k] = candidate_t'{
-            valid: lane_q[k].valid,
-            metric: metric,
-            flips: lane_q[k].flips
-        };
+  for (genvar k = 0; k < LANES; k++) begin : g_lane
+    cyb_select_lane u_lane (
+        .clk_i       (clk_i),
+        .lane_idx_i  (tp_t'(k)),
+        .tp_i        (tp_i),
+        .result_i    (result_i[k]),
+        .mag_by_loc_i(mag_by_loc),
+        .lrp_loc_i   (lrp_loc),
+        .lrp_mag_i   (lrp_mag_q),
+        .candidate_o (leaf[k])
+    );
   end
 
   // Ticks 3 to 5: rest of the tree, best and competitor
@@ -274,8 +210,8 @@ module cyb_select_codeword
   mag_t       gap_q;
   logic       best_valid_q;
   logic       competitor_valid_q;
-  flips_t     best_q;
-  flips_t     competitor_q;
+  flip_set_t  best_q;
+  flip_set_t  competitor_q;
 
   assign best       = g_tree[TREE_LEVELS].leaders[0].best;
   assign competitor = g_tree[TREE_LEVELS].leaders[0].second;
@@ -299,56 +235,20 @@ module cyb_select_codeword
 
   localparam int unsigned LAST = EXT_DELAY - 1;
 
-  ext_t [CW_LEN-1:0] ext_d;
-  ext_t              beta_pos;
-  ext_t              beta_neg;
-  ext_t              gap_pos;
-  ext_t              gap_neg;
-
-  assign beta_pos = ext_t'({1'b0, beta_q[LAST]});
-  assign beta_neg = -beta_pos;
-  assign gap_pos  = ext_t'({1'b0, gap_q});
-  assign gap_neg  = -gap_pos;
-
-  for (genvar p = 0; p < CW_LEN; p++) begin : g_position
-    localparam gf_t LOCATOR = pos_locator(p);
-
-    logic in_best;
-    logic in_competitor;
-    logic decision;
-    logic differs;
-
-    always_comb begin
-      in_best = 1'b0;
-      in_competitor = 1'b0;
-      for (int unsigned i = 0; i < LRP_NUM; i++) begin
-        if (lrp_pos_q[LAST][i] == pos_t'(p)) begin
-          in_best |= best_q.lrp_flips[i];
-          in_competitor |= competitor_q.lrp_flips[i];
-        end
-      end
-      for (int unsigned j = 0; j < BCH_T; j++) begin
-        in_best |= best_q.keep[j] && best_q.loc[j] == LOCATOR;
-        in_competitor |= competitor_q.keep[j] && competitor_q.loc[j] == LOCATOR;
-      end
-
-      decision = hd_q[LAST][p] ^ in_best;
-      differs  = competitor_valid_q && (in_best != in_competitor);
-    end
-
-    if (p < CW_HALF) begin : g_column
-      assign ext_d[p] = (!best_valid_q || chain_start_q[LAST]) ? '0 :
-                        differs ? (decision ? gap_neg : gap_pos) : (decision ? beta_neg : beta_pos);
-    end else begin : g_row
-      assign ext_d[p] = !best_valid_q ? '0 :
-                        differs ? (decision ? gap_neg : gap_pos) : (decision ? beta_neg : beta_pos);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    ext_o   <= ext_d;
-    found_o <= best_valid_q;
-  end
+  cyb_select_extrinsic u_extrinsic (
+      .clk_i             (clk_i),
+      .beta_i            (beta_q[LAST]),
+      .chain_start_i     (chain_start_q[LAST]),
+      .hd_i              (hd_q[LAST]),
+      .lrp_pos_i         (lrp_pos_q[LAST]),
+      .best_valid_i      (best_valid_q),
+      .competitor_valid_i(competitor_valid_q),
+      .best_i            (best_q),
+      .competitor_i      (competitor_q),
+      .gap_i             (gap_q),
+      .ext_o             (ext_o),
+      .found_o           (found_o)
+  );
 
   if (D_METRIC != 2 || D_EXT != 1 || D_BEST != 3) begin : g_depth_check
     $error("cyb_select_codeword: the pipeline is built for 2 + 3 + 1 ticks");

@@ -9,7 +9,8 @@ SOFT_MODEL_SRC := dv/model
 SOFT_MODEL_LIB := $(BUILD_DIR)/model/libcybmodel.a
 SOFT_RTL := $(addprefix $(RTL_DIR)/,cyb_pkg.sv cyb_pattern_pkg.sv cyb_clock_gate.sv \
 	cyb_bch_lane.sv cyb_bch.sv cyb_synd432.sv cyb_locator_rom.sv cyb_lrp_sort.sv \
-	cyb_lrp_codeword.sv cyb_lrp.sv cyb_select_codeword.sv cyb_select.sv cyb_soft_stage.sv)
+	cyb_lrp_codeword.sv cyb_lrp.sv cyb_select_lane.sv cyb_select_extrinsic.sv \
+	cyb_select_codeword.sv cyb_select.sv cyb_soft_stage.sv)
 
 # name: LANES, STAGE, seed, groups, tick of a reset in mid-stream
 SOFT_TESTS := soft_lanes16 soft_lanes93
