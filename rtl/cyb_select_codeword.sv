@@ -100,8 +100,8 @@ module cyb_select_codeword
   for (genvar k = 0; k < LANES; k++) begin : g_lane
     cyb_select_lane u_lane (
         .clk_i       (clk_i),
-        .lane_idx_i  (tp_t'(k)),
-        .tp_i        (tp_i),
+        .pattern_i   (cyb_pattern_pkg::PATTERN[k]),
+        .enable_i    (tp_t'(k) < tp_i),
         .result_i    (result_i[k]),
         .mag_by_loc_i(mag_by_loc),
         .lrp_loc_i   (lrp_loc),

@@ -2,15 +2,15 @@
 //
 // The lane matches its decoder's corrections against the LRP locators, looks
 // up the reliability of each correction and registers the flip set. In the
-// next tick it sums the metric over the flip set. The lane index is a port,
-// not a parameter, so that the simulator builds the lane once.
+// next tick it sums the metric over the flip set. The pattern and the lane's
+// enable are ports, not parameters, so that the simulator builds the lane once.
 
 module cyb_select_lane
   import cyb_pkg::*;
 (
     input  logic                      clk_i,
-    input  tp_t                       lane_idx_i,
-    input  tp_t                       tp_i,
+    input  logic        [LRP_NUM-1:0] pattern_i,
+    input  logic                      enable_i,
     input  bch_result_t               result_i,
     input  mag_table_t                mag_by_loc_i,
     input  gf_t         [LRP_NUM-1:0] lrp_loc_i,
@@ -28,12 +28,8 @@ module cyb_select_lane
     mag_t [BCH_T-1:0] corr_mag;
   } lane_t;
 
-  logic  [LRP_NUM-1:0] pattern;
-  lane_t               lane_d;
-  lane_t               lane_q;
-
-  assign pattern = (lane_idx_i < tp_t'(cyb_pattern_pkg::NUM_PATTERNS))
-                 ? cyb_pattern_pkg::PATTERN[lane_idx_i] : '0;
+  lane_t lane_d;
+  lane_t lane_q;
 
   // Tick 1: LRP hits and reliability look-ups
   //
@@ -46,7 +42,7 @@ module cyb_select_lane
     logic               hit;
 
     lrp_hits = '0;
-    lane_d.valid = result_i.ok && (lane_idx_i < tp_i);
+    lane_d.valid = result_i.ok && enable_i;
     lane_d.flips.loc = result_i.loc;
     for (int unsigned j = 0; j < BCH_T; j++) begin
       used = result_i.loc[j] != '0;
@@ -61,7 +57,7 @@ module cyb_select_lane
       lane_d.corr_mag[j]   = mag_by_loc_i[result_i.loc[j]];
     end
     // A correction on a flipped LRP cancels the flip.
-    lane_d.flips.lrp_flips = pattern ^ lrp_hits;
+    lane_d.flips.lrp_flips = pattern_i ^ lrp_hits;
   end
 
   always_ff @(posedge clk_i) begin
