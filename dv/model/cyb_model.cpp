@@ -747,6 +747,9 @@ void Control::access(const PinsIn& in, PinsOut& out) {
 }
 
 void Control::edge(const Status* status, int missing, int misplaced) {
+  // a status word of this edge meets IRQ_CFG as it was during the cycle
+  const int irq_stage = irq_stage_;
+  const int irq_threshold = irq_threshold_;
   bool commit = false;
   bool clear = false;
   uint32_t irq_clear = 0;
@@ -796,8 +799,7 @@ void Control::edge(const Status* status, int missing, int misplaced) {
     }
   }
 
-  // Increments of this edge. An IRQ_CFG write in the same cycle applies from
-  // the next edge on, as the register holds its old value during the cycle.
+  // increments of this edge
   uint64_t add[kNumCounters] = {};
   uint32_t irq_set = 0;
   if (status != nullptr) {
@@ -807,7 +809,7 @@ void Control::edge(const Status* status, int missing, int misplaced) {
     add[7] = 1;
     bool flagged = status->chain_start || status->chain_next || status->chain_end;
     add[8] = flagged ? 1 : 0;
-    if (!flagged && status->uncorr[irq_stage_ - 1] > irq_threshold_) irq_set |= 1u;
+    if (!flagged && status->uncorr[irq_stage - 1] > irq_threshold) irq_set |= 1u;
   }
   add[9] = uint64_t(missing);
   add[10] = uint64_t(misplaced);
