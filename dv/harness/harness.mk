@@ -41,7 +41,9 @@ HARNESS_TESTS := \
 	top_finding1_stage5_on top_finding1_stage5_off top_c3_late_update \
 	top_flush_encoded top_flush_unrelated \
 	top_counters top_counter_latch top_counter_clear_race top_irq \
-	top_apb_reset_mid_traffic top_apb_first_cycle top_registers
+	top_apb_reset_mid_traffic top_apb_first_cycle top_registers \
+	top_apb_unmapped_writes top_apb_strobes top_irq_stage_cfg top_event_reset_loss \
+	top_reset_mid_output top_apb_reset_block_start top_sync_fill_starts top_epoch_wrap
 
 # Full-size cases (TP_LANES = 93), outside CI. The full-size build runs with
 # one job to bound its memory.

@@ -11,6 +11,7 @@
 
 #include "top_bench.h"
 #include "top_cases.h"
+#include "top_helpers.h"
 #include "verilated.h"
 
 namespace top {
@@ -29,6 +30,8 @@ constexpr int column_landing(int stage, int group) {
   return kGroups + cyb::kOffset[stage - 1] + group + (stage <= cyb::kNumSoft ? kLSoft : kLHard);
 }
 
+}  // namespace
+
 void note(const char* format, ...) {
   va_list args;
   va_start(args, format);
@@ -39,7 +42,7 @@ void note(const char* format, ...) {
   std::fflush(stdout);
 }
 
-std::unique_ptr<Bench> make_bench(const TestRun& run, BenchOptions options = BenchOptions()) {
+std::unique_ptr<Bench> make_bench(const TestRun& run, BenchOptions options) {
   options.tp_lanes = run.tp_lanes;
   if (options.seed == 1) options.seed = run.seed;
   auto bench = std::make_unique<Bench>(options);
@@ -144,8 +147,7 @@ bool same_outputs(const std::vector<RxBlock>& a, const std::vector<RxBlock>& b,
 
 // full-rate stream under one profile, flushed with encoded blocks
 void stream_test(const TestRun& run, const cyb::Profile& profile, int blocks, const char* what,
-                 double gap_probability = 0.0, std::vector<RxBlock>* outputs = nullptr,
-                 bool random_init = false) {
+                 double gap_probability, std::vector<RxBlock>* outputs, bool random_init) {
   BenchOptions options;
   options.random_init = random_init;
   auto bench = make_bench(run, options);
@@ -164,8 +166,6 @@ void stream_test(const TestRun& run, const cyb::Profile& profile, int blocks, co
 void flip_llr(TxBlock& block, int row, int column, int magnitude) {
   block.llr_at(row, column) = int8_t(block.bit(row, column) ? magnitude : -magnitude);
 }
-
-}  // namespace
 
 Beat junk_beat(Rng& rng, bool block_start) {
   Beat beat;
@@ -1386,6 +1386,14 @@ const std::vector<TestCase>& test_cases() {
       {"top_apb_reset_mid_traffic", false, test_apb_reset_mid_traffic},
       {"top_apb_first_cycle", false, test_apb_first_cycle},
       {"top_registers", false, test_registers},
+      {"top_apb_unmapped_writes", false, test_apb_unmapped_writes},
+      {"top_apb_strobes", false, test_apb_strobes},
+      {"top_irq_stage_cfg", false, test_irq_stage_cfg},
+      {"top_event_reset_loss", false, test_event_reset_loss},
+      {"top_reset_mid_output", false, test_reset_mid_output},
+      {"top_apb_reset_block_start", false, test_apb_reset_block_start},
+      {"top_sync_fill_starts", false, test_sync_fill_starts},
+      {"top_epoch_wrap", false, test_epoch_wrap},
       {"top_commit_1000", true, test_commit_1000},
       {"top_counters_long", true, test_counters_long},
   };

@@ -22,6 +22,16 @@ struct TestCase {
 
 const std::vector<TestCase>& test_cases();
 
+// register, reset and ingress rules (top_rules.cpp)
+void test_apb_unmapped_writes(const TestRun& run);
+void test_apb_strobes(const TestRun& run);
+void test_irq_stage_cfg(const TestRun& run);
+void test_event_reset_loss(const TestRun& run);
+void test_reset_mid_output(const TestRun& run);
+void test_apb_reset_block_start(const TestRun& run);
+void test_sync_fill_starts(const TestRun& run);
+void test_epoch_wrap(const TestRun& run);
+
 }  // namespace top
 
 #endif
