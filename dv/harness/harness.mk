@@ -43,7 +43,8 @@ HARNESS_TESTS := \
 	top_counters top_counter_latch top_counter_clear_race top_irq \
 	top_apb_reset_mid_traffic top_apb_first_cycle top_registers \
 	top_apb_unmapped_writes top_apb_strobes top_irq_stage_cfg top_event_reset_loss \
-	top_reset_mid_output top_apb_reset_block_start top_sync_fill_starts top_epoch_wrap
+	top_reset_mid_output top_apb_reset_block_start top_sync_fill_starts top_epoch_wrap \
+	top_soak
 
 # Full-size cases (TP_LANES = 93), outside CI. The full-size build runs with
 # one job to bound its memory.
@@ -51,14 +52,17 @@ HARNESS_FULL_TP93 := top_full_max top_tp_step top_llr_saturated top_commit_rando
 HARNESS_FULL_TESTS := $(addsuffix _tp93,$(HARNESS_FULL_TP93))
 HARNESS_JOBS_93 ?= 1
 
-# long set, reduced size and full size
+# long set, reduced size and full size; the soak runs once per seed
+HARNESS_SOAK_SEEDS ?= 2 3 4 5 6 7 8 9
 HARNESS_LONG_TP4 := top_commit_1000 top_counters_long
-HARNESS_LONG_TESTS := $(HARNESS_LONG_TP4) top_commit_1000_tp93
+HARNESS_LONG_SOAK := $(addprefix top_soak_seed,$(HARNESS_SOAK_SEEDS))
+HARNESS_LONG_TESTS := $(HARNESS_LONG_TP4) $(HARNESS_LONG_SOAK) top_commit_1000_tp93
 
 TESTS += $(HARNESS_TESTS)
 
 .PHONY: harness-build harness-build-tp93 harness-test harness-self test-long test-full-size
-.PHONY: $(HARNESS_TESTS) $(HARNESS_LONG_TP4) $(HARNESS_FULL_TESTS) top_commit_1000_tp93
+.PHONY: $(HARNESS_TESTS) $(HARNESS_LONG_TP4) $(HARNESS_LONG_SOAK) $(HARNESS_FULL_TESTS)
+.PHONY: top_commit_1000_tp93
 
 # One Verilated build per TP_LANES. Assertions are on and the initial state
 # is random when a test asks for it (two-state, seeded). harness.vlt names the
@@ -102,6 +106,9 @@ $(HARNESS_TESTS): %: $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top
 
 top_commit_1000 top_counters_long: %: $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top
 	@$< +test=$@ +seed=$(HARNESS_SEED)
+
+$(HARNESS_LONG_SOAK): top_soak_seed%: $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top
+	@$< +test=top_soak +name=$@ +seed=$*
 
 $(HARNESS_FULL_TESTS) top_commit_1000_tp93: %_tp93: $(HARNESS_BUILD)/tp93/Vcyb_sdfec_top
 	@$< +test=$* +name=$@ +seed=$(HARNESS_SEED)

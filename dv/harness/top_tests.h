@@ -32,6 +32,9 @@ void test_apb_reset_block_start(const TestRun& run);
 void test_sync_fill_starts(const TestRun& run);
 void test_epoch_wrap(const TestRun& run);
 
+// constrained-random soak (top_soak.cpp)
+void test_soak(const TestRun& run);
+
 }  // namespace top
 
 #endif
