@@ -341,11 +341,13 @@ void test_irq_stage_cfg(const TestRun& run) {
 // A block-start event is counted at the edge ending c + 2 and lost when the
 // datapath reset is active in c + 1 or c + 2. One-cycle reset pulses.
 void test_event_reset_loss(const TestRun& run) {
+  auto bench = make_bench(run);
+  Rng rng(run.seed + 113);
   for (int misplaced = 0; misplaced < 2; misplaced++) {
     for (int apb = 0; apb < 2; apb++) {
       for (int active = 1; active <= 3; active++) {
-        auto bench = make_bench(run);
-        Rng rng(run.seed + 113 + uint64_t(active));
+        require(!bench->write_reg(kRegCntClear, 1), "CNT_CLEAR failed");
+        require(!bench->write_reg(kRegIrqStatus, 3), "IRQ_STATUS write failed");
         bench->send_new(3);
         Beat marker;
         if (misplaced) {
