@@ -11,8 +11,11 @@ namespace top {
 
 namespace {
 
-// pre-FEC error rates of the correction targets, and a light one
-const double kErrorRates[] = {1.4e-2, 1.5e-2, 1.7e-2, 1.9e-2, 3e-3};
+// The pre-FEC error rates of the correction targets, and lighter ones at
+// which the reduced build still corrects, so that the hard stages and their
+// guards see both repairable and failing codewords.
+const double kErrorRates[] = {3e-3, 8e-3, 1e-2, 1.2e-2, 1.4e-2, 1.5e-2, 1.7e-2, 1.9e-2};
+constexpr int kNumErrorRates = sizeof(kErrorRates) / sizeof(kErrorRates[0]);
 
 struct SoakCounts {
   int blocks = 0;
@@ -132,7 +135,7 @@ void test_soak(const TestRun& run) {
   // Traffic in episodes of one error rate and gap setting. After a chain
   // break the encoder restarts, so the next chain start is a valid codeword.
   while (counts.blocks < target_blocks) {
-    const double ber = kErrorRates[rng.range(0, 4)];
+    const double ber = kErrorRates[rng.range(0, kNumErrorRates - 1)];
     const bool clean = rng.chance(0.1);
     if (rng.chance(0.4)) {
       bench->source().set_gaps(0.0, 1);
