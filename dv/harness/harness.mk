@@ -55,7 +55,8 @@ HARNESS_JOBS_93 ?= 1
 # long set, reduced size and full size; the soak runs once per seed
 HARNESS_SOAK_SEEDS ?= 2 3 4 5 6 7 8 9
 HARNESS_LONG_TP4 := top_commit_1000 top_counters_long
-HARNESS_LONG_SOAK := $(addprefix top_soak_seed,$(HARNESS_SOAK_SEEDS))
+HARNESS_LONG_SOAK := $(addprefix top_soak_seed,$(HARNESS_SOAK_SEEDS)) \
+	$(addprefix top_soak_resets_seed,$(HARNESS_SOAK_SEEDS))
 HARNESS_LONG_TESTS := $(HARNESS_LONG_TP4) $(HARNESS_LONG_SOAK) top_commit_1000_tp93
 
 TESTS += $(HARNESS_TESTS)
@@ -107,8 +108,12 @@ $(HARNESS_TESTS): %: $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top
 top_commit_1000 top_counters_long: %: $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top
 	@$< +test=$@ +seed=$(HARNESS_SEED)
 
-$(HARNESS_LONG_SOAK): top_soak_seed%: $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top
+$(filter top_soak_seed%,$(HARNESS_LONG_SOAK)): top_soak_seed%: $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top
 	@$< +test=top_soak +name=$@ +seed=$*
+
+$(filter top_soak_resets_seed%,$(HARNESS_LONG_SOAK)): top_soak_resets_seed%: \
+    $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top
+	@$< +test=top_soak_resets +name=$@ +seed=$*
 
 $(HARNESS_FULL_TESTS) top_commit_1000_tp93: %_tp93: $(HARNESS_BUILD)/tp93/Vcyb_sdfec_top
 	@$< +test=$* +name=$@ +seed=$(HARNESS_SEED)

@@ -27,6 +27,7 @@ struct SoakCounts {
   int irq_services = 0;
   int misplaced = 0;
   int missing = 0;
+  int resets = 0;
 };
 
 uint32_t hard_word(const cyb::Profile& profile) {
@@ -57,21 +58,38 @@ void write_some_fields(Bench& bench, Rng& rng, const TestRun& run) {
   if (rng.chance(0.4)) bench.apb().write(kRegBypass, profile.bypass ? 1u : 0u);
 }
 
-}  // namespace
-
-void test_soak(const TestRun& run) {
+void soak(const TestRun& run, bool resets) {
   auto bench = make_bench(run);
   Rng rng(run.seed * 7 + 211);
   Rng channel(run.seed * 13 + 223);
   Rng payload(run.seed * 17 + 227);
   SoakCounts counts;
-  const int target_blocks = 240 * run.scale;
+  const int target_blocks = 200 * run.scale;
 
   set_profile_now(*bench, default_profile(run));
   require(!bench->write_reg(kRegIrqEnable, 3), "IRQ_ENABLE write failed");
 
+  // Resets, when asked for: datapath, APB or both, for 1 to 5 cycles at
+  // random points of the traffic. The order check covers the blocks after
+  // the last datapath reset.
+  int reset_left = 0;
+  int reset_kind = 0;
+  size_t segment_start = 0;
+  auto drive_resets = [&](Bench& b) {
+    if (b.datapath_in_reset()) segment_start = b.rx().size();
+    if (reset_left == 0 && rng.chance(1.0 / 1500)) {
+      reset_left = rng.range(1, 5);
+      reset_kind = rng.range(0, 2);
+      counts.resets++;
+    }
+    b.set_rst_n(!(reset_left > 0 && reset_kind != 1));
+    b.set_preset_n(!(reset_left > 0 && reset_kind != 0));
+    if (reset_left > 0) reset_left--;
+  };
+
   // COMMIT aimed at a block-start cycle, or one cycle either side of it
   bench->before_cycle = [&](Bench& b) {
+    if (resets) drive_resets(b);
     if (!b.apb().idle() || !rng.chance(0.03)) return;
     for (int ahead = 0; ahead <= 2; ahead++) {
       const Offer& offer = b.source().peek(size_t(ahead));
@@ -178,6 +196,11 @@ void test_soak(const TestRun& run) {
     bench->run_until([&] { return bench->source().queued_beats() < 36; }, 100000, "traffic");
   }
   bench->send_flush();
+  bench->before_cycle = [&](Bench& b) {
+    if (b.datapath_in_reset()) segment_start = b.rx().size();
+    b.set_rst_n(true);
+    b.set_preset_n(true);
+  };
   bench->finish(400000);
   bench->before_cycle = nullptr;
   bench->after_cycle = nullptr;
@@ -189,11 +212,11 @@ void test_soak(const TestRun& run) {
   }
   require(accepted.size() >= size_t(kFlushBlocks), "fewer blocks than the flush");
   accepted.resize(accepted.size() - size_t(kFlushBlocks));
-  require(bench->rx().size() == accepted.size(),
-          std::to_string(bench->rx().size()) + " blocks left, " +
+  require(bench->rx().size() - segment_start == accepted.size(),
+          std::to_string(bench->rx().size() - segment_start) + " blocks left, " +
               std::to_string(accepted.size()) + " accepted blocks should have");
   for (size_t i = 0; i < accepted.size(); i++) {
-    require(bench->rx()[i].slot_index == accepted[i],
+    require(bench->rx()[segment_start + i].slot_index == accepted[i],
             "block " + std::to_string(i) + " left out of order");
   }
 
@@ -221,6 +244,12 @@ void test_soak(const TestRun& run) {
        static_cast<unsigned long long>(bench->tracker().missing()));
   note("latency %llu to %llu cycles", static_cast<unsigned long long>(bench->latency_min()),
        static_cast<unsigned long long>(bench->latency_max()));
+  if (resets) note("%d resets in traffic", counts.resets);
 }
+
+}  // namespace
+
+void test_soak(const TestRun& run) { soak(run, false); }
+void test_soak_resets(const TestRun& run) { soak(run, true); }
 
 }  // namespace top

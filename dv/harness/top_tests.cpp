@@ -1395,6 +1395,7 @@ const std::vector<TestCase>& test_cases() {
       {"top_sync_fill_starts", false, test_sync_fill_starts},
       {"top_epoch_wrap", false, test_epoch_wrap},
       {"top_soak", false, test_soak},
+      {"top_soak_resets", true, test_soak_resets},
       {"top_commit_1000", true, test_commit_1000},
       {"top_counters_long", true, test_counters_long},
   };

@@ -34,6 +34,7 @@ void test_epoch_wrap(const TestRun& run);
 
 // constrained-random soak (top_soak.cpp)
 void test_soak(const TestRun& run);
+void test_soak_resets(const TestRun& run);
 
 }  // namespace top
 
