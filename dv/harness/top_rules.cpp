@@ -504,7 +504,6 @@ void test_reset_mid_output(const TestRun& run) {
 // cycle c + 1 is in the reset, and the profile before it otherwise.
 void test_apb_reset_block_start(const TestRun& run) {
   auto bench = make_bench(run);
-  Rng rng(run.seed + 131);
   cyb::Profile own = uniform_profile(run, 1);
   own.alpha[0] = 31;
   own.beta[2] = 1;
