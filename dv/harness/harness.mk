@@ -44,7 +44,7 @@ HARNESS_TESTS := \
 	top_apb_reset_mid_traffic top_apb_first_cycle top_registers \
 	top_apb_unmapped_writes top_apb_strobes top_irq_stage_cfg top_event_reset_loss \
 	top_reset_mid_output top_apb_reset_block_start top_sync_fill_starts top_epoch_wrap \
-	top_soak
+	top_apb_reset_in_transfer top_long_gaps top_soak
 
 # Full-size cases (TP_LANES = 93), outside CI. The full-size build runs with
 # one job to bound its memory.

@@ -622,4 +622,73 @@ void test_epoch_wrap(const TestRun& run) {
           "the status epoch did not wrap with the register");
 }
 
+// APB reset reaching a transfer in its access phase: pready_o stays low
+// through the reset, and the transfer completes and acts in the first cycle after it
+void test_apb_reset_in_transfer(const TestRun& run) {
+  auto bench = make_bench(run);
+  bench->send_new(6);
+  const uint32_t word = soft_word(run.tp_lanes, 17, 3);
+  for (int length : {1, 3}) {
+    for (uint32_t addr : {uint32_t(kRegSoft1), uint32_t(kRegCommit), counter_lo(kCntBlocks)}) {
+      // the reset input falls in the cycle before the setup phase, so the
+      // access phase starts in reset
+      bench->set_preset_n(false);
+      bench->run(1);
+      const uint64_t setup = bench->now();
+      ApbXferPtr xfer = addr == counter_lo(kCntBlocks)
+                            ? bench->apb().read(addr)
+                            : bench->apb().write(addr, addr == kRegCommit ? 1 : word);
+      bench->run(uint64_t(length) - 1);
+      bench->set_preset_n(true);
+      bench->run_until([&] { return xfer->done; }, 20, "the transfer after the APB reset");
+      require(xfer->setup_cycle == setup, "the transfer did not start in the cycle planned");
+      require(!xfer->slverr, "the transfer after the APB reset failed");
+      require(xfer->done_cycle == bench->last_apb_reset_cycle() + 1,
+              "the transfer did not complete in the first cycle after the APB reset");
+      if (addr == kRegSoft1) {
+        require(bench->read_reg(kRegSoft1) == word, "the write held through the reset was lost");
+      } else if (addr == kRegCommit) {
+        require(bench->read_reg(kRegEpoch) == 1, "the COMMIT held through the reset was lost");
+      }
+    }
+  }
+  bench->send_flush();
+  bench->finish();
+}
+
+// idle spans of up to 300 cycles anywhere, with commits and reads inside them
+void test_long_gaps(const TestRun& run) {
+  auto bench = make_bench(run);
+  Rng rng(run.seed + 139);
+  std::vector<TxBlockPtr> sent;
+  for (int i = 0; i < 16; i++) {
+    TxBlockPtr block = bench->make_block();
+    sent.push_back(block);
+    for (int g = 0; g < kGroups; g++) {
+      Beat beat;
+      beat.block = block;
+      beat.group = g;
+      beat.block_start = g == 0;
+      bench->source().push_beat(beat);
+      if (rng.chance(0.08)) bench->source().push_idle(rng.range(20, 300));
+    }
+  }
+  bench->after_cycle = [&](Bench& b) {
+    if (!b.apb().idle() || !rng.chance(0.01)) return;
+    if (rng.chance(0.5)) {
+      b.push_profile(random_profile(run, rng, 0.2));
+    } else {
+      b.apb().read(counter_lo(rng.range(0, kNumCounters - 1)));
+    }
+  };
+  bench->send_flush();
+  bench->finish();
+  bench->after_cycle = nullptr;
+  check_delivered(*bench, sent);
+  note("%zu blocks through %llu cycles, latency %llu to %llu cycles", bench->rx().size(),
+       static_cast<unsigned long long>(bench->now()),
+       static_cast<unsigned long long>(bench->latency_min()),
+       static_cast<unsigned long long>(bench->latency_max()));
+}
+
 }  // namespace top

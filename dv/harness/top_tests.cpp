@@ -1394,6 +1394,8 @@ const std::vector<TestCase>& test_cases() {
       {"top_apb_reset_block_start", false, test_apb_reset_block_start},
       {"top_sync_fill_starts", false, test_sync_fill_starts},
       {"top_epoch_wrap", false, test_epoch_wrap},
+      {"top_apb_reset_in_transfer", false, test_apb_reset_in_transfer},
+      {"top_long_gaps", false, test_long_gaps},
       {"top_soak", false, test_soak},
       {"top_soak_resets", true, test_soak_resets},
       {"top_commit_1000", true, test_commit_1000},

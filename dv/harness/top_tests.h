@@ -31,6 +31,8 @@ void test_reset_mid_output(const TestRun& run);
 void test_apb_reset_block_start(const TestRun& run);
 void test_sync_fill_starts(const TestRun& run);
 void test_epoch_wrap(const TestRun& run);
+void test_apb_reset_in_transfer(const TestRun& run);
+void test_long_gaps(const TestRun& run);
 
 // constrained-random soak (top_soak.cpp)
 void test_soak(const TestRun& run);
