@@ -197,7 +197,7 @@ synth_resets = $(or $(SYNTH_RESETS_$(1)),rst_ni)
 WINDOW_SLICES := cyb_window_entry cyb_window_soft cyb_window_last cyb_window_hard
 WINDOW_PARTS := cyb_window_copy $(addprefix cyb_window_owner_,entry soft last hard)
 WINDOW_BANKS := $(addprefix cyb_window_bank_,soft_w1r1 soft_w2r1 soft_w1r2 soft_w3r1 soft_w2r2 \
-	hard_w6r4 hard_w1r1)
+	soft_w3r2 soft_w2r2_held soft_w3r2_held hard_w6r4 hard_w1r1)
 WINDOW_UNITS := $(WINDOW_SLICES) $(WINDOW_PARTS) $(WINDOW_BANKS)
 SYNTH_UNITS += cyb_window_entry $(WINDOW_PARTS) $(WINDOW_BANKS)
 
@@ -215,12 +215,18 @@ SYNTH_PARAMS_cyb_window_owner_hard := $(call window_owner_params,5,1,5)
 
 $(foreach unit,$(WINDOW_BANKS),$(eval SYNTH_TOP_$(unit) := cyb_window_store_bank))
 $(foreach unit,$(WINDOW_BANKS),$(eval SYNTH_TOP_FILE_$(unit) := syn/parts/cyb_window_store_bank.sv))
-window_bank_params = NUM_BUFS=$(1) WIDTH=$(2) NUM_WRITES=$(3) NUM_READS=$(4) MASKED=$(5)
+window_bank_params = NUM_BUFS=$(1) WIDTH=$(2) NUM_WRITES=$(3) NUM_READS=$(4) MASKED=$(5) \
+	$(if $(6),LAST_REACH=$(6))
 SYNTH_PARAMS_cyb_window_bank_soft_w1r1 := $(call window_bank_params,2,864,1,1,0)
 SYNTH_PARAMS_cyb_window_bank_soft_w2r1 := $(call window_bank_params,2,864,2,1,0)
 SYNTH_PARAMS_cyb_window_bank_soft_w1r2 := $(call window_bank_params,2,864,1,2,0)
 SYNTH_PARAMS_cyb_window_bank_soft_w3r1 := $(call window_bank_params,2,864,3,1,0)
 SYNTH_PARAMS_cyb_window_bank_soft_w2r2 := $(call window_bank_params,2,864,2,2,0)
+SYNTH_PARAMS_cyb_window_bank_soft_w3r2 := $(call window_bank_params,2,864,3,2,0)
+# Slice 4's held tiles reach at most three addresses of a bank (15 to 17 of
+# bank 17), so these parts give the last port three addresses of bank 0.
+SYNTH_PARAMS_cyb_window_bank_soft_w2r2_held := $(call window_bank_params,2,864,2,2,0,18'h38000)
+SYNTH_PARAMS_cyb_window_bank_soft_w3r2_held := $(call window_bank_params,2,864,3,2,0,18'h38000)
 SYNTH_PARAMS_cyb_window_bank_hard_w6r4 := $(call window_bank_params,5,144,6,4,1)
 SYNTH_PARAMS_cyb_window_bank_hard_w1r1 := $(call window_bank_params,5,144,1,1,0)
 

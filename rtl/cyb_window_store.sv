@@ -11,13 +11,15 @@
 module cyb_window_store
   import cyb_window_pkg::*;
 #(
-    parameter int unsigned NUM_BUFS        = SOFT_BUFS,
-    parameter int unsigned WIDTH           = 1,
-    parameter int unsigned NUM_WRITES      = 1,
-    parameter int unsigned NUM_READS       = 1,
-    parameter int unsigned MAX_BUF_WRITES  = NUM_WRITES,
+    parameter int unsigned NUM_BUFS = SOFT_BUFS,
+    parameter int unsigned WIDTH = 1,
+    parameter int unsigned NUM_WRITES = 1,
+    parameter int unsigned NUM_READS = 1,
+    parameter int unsigned MAX_BUF_WRITES = NUM_WRITES,
     parameter int unsigned MAX_TILE_WRITES = NUM_WRITES,
-    parameter int unsigned BUF_W           = (NUM_BUFS > 1) ? $clog2(NUM_BUFS) : 1
+    // tiles that each write port can reach, by port, bank and address
+    parameter logic [NUM_WRITES-1:0][NUM_BANKS-1:0][NUM_ADDRS-1:0] WRITE_REACH = '1,
+    parameter int unsigned BUF_W = (NUM_BUFS > 1) ? $clog2(NUM_BUFS) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -40,6 +42,17 @@ module cyb_window_store
   // covers its own NUM_ADDRS words only.
   tile_t mem_q[NUM_BUFS][NUM_BANKS][NUM_ADDRS];
 
+  // A port builds no write path to a tile outside its reach.
+  logic [NUM_WRITES-1:0][NUM_BANKS-1:0] wr_en;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_WRITES; port++) begin
+      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+        wr_en[port][bank] = wr_en_i[port][bank] && WRITE_REACH[port][bank][wr_addr_i[port][bank]];
+      end
+    end
+  end
+
   // A port that meets earlier ports on its tile writes their merge as well,
   // because its write is the one that lands. The loops stay rolled in the
   // simulator, where every pass copies a whole tile.
@@ -50,12 +63,12 @@ module cyb_window_store
       int unsigned bank;
       port = slot / NUM_BANKS;
       bank = slot % NUM_BANKS;
-      if (wr_en_i[port][bank]) begin
+      if (wr_en[port][bank]) begin
         tile_t next;
         next = mem_q[wr_buf_i[port]][bank][wr_addr_i[port][bank]];
         /*verilator unroll_disable*/
         for (int unsigned other = 0; other <= port; other++) begin
-          if (wr_en_i[other][bank] && (wr_buf_i[other] == wr_buf_i[port])
+          if (wr_en[other][bank] && (wr_buf_i[other] == wr_buf_i[port])
               && (wr_addr_i[other][bank] == wr_addr_i[port][bank])) begin
             next = (next & ~wr_mask_i[other][bank])
                 | (wr_data_i[other][bank] & wr_mask_i[other][bank]);
@@ -79,11 +92,13 @@ module cyb_window_store
   logic [NUM_BANKS-1:0] over_buf_budget;
   logic [NUM_BANKS-1:0] over_tile_budget;
   logic [NUM_BANKS-1:0] bad_buf;
+  logic [NUM_BANKS-1:0] out_of_reach;
 
   always_comb begin
     over_buf_budget  = '0;
     over_tile_budget = '0;
     bad_buf          = '0;
+    out_of_reach     = '0;
     /*verilator unroll_disable*/
     for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
       for (int unsigned port = 0; port < NUM_WRITES; port++) begin
@@ -101,6 +116,7 @@ module cyb_window_store
         if (same_buf > MAX_BUF_WRITES) over_buf_budget[bank] = 1'b1;
         if (same_addr > MAX_TILE_WRITES) over_tile_budget[bank] = 1'b1;
         if (wr_en_i[port][bank] && (int'(wr_buf_i[port]) >= int'(NUM_BUFS))) bad_buf[bank] = 1'b1;
+        if (wr_en_i[port][bank] && !wr_en[port][bank]) out_of_reach[bank] = 1'b1;
       end
     end
   end
@@ -109,5 +125,6 @@ module cyb_window_store
   `CYB_ASSERT(WritesPerBankAndBuffer, over_buf_budget == '0, clk_i, rst_ni)
   `CYB_ASSERT(WritesPerTile, over_tile_budget == '0, clk_i, rst_ni)
   `CYB_ASSERT(WriteBufferInRange, bad_buf == '0, clk_i, rst_ni)
+  `CYB_ASSERT(WriteWithinReach, out_of_reach == '0, clk_i, rst_ni)
 
 endmodule

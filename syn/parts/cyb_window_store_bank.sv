@@ -3,12 +3,14 @@
 module cyb_window_store_bank
   import cyb_window_pkg::*;
 #(
-    parameter int unsigned NUM_BUFS   = SOFT_BUFS,
-    parameter int unsigned WIDTH      = 1,
-    parameter int unsigned NUM_WRITES = 1,
-    parameter int unsigned NUM_READS  = 1,
-    parameter bit          MASKED     = 1'b0,
-    parameter int unsigned BUF_W      = (NUM_BUFS > 1) ? $clog2(NUM_BUFS) : 1
+    parameter int unsigned                 NUM_BUFS   = SOFT_BUFS,
+    parameter int unsigned                 WIDTH      = 1,
+    parameter int unsigned                 NUM_WRITES = 1,
+    parameter int unsigned                 NUM_READS  = 1,
+    parameter bit                          MASKED     = 1'b0,
+    // addresses of bank 0 that the last write port reaches
+    parameter logic        [NUM_ADDRS-1:0] LAST_REACH = '1,
+    parameter int unsigned                 BUF_W      = (NUM_BUFS > 1) ? $clog2(NUM_BUFS) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -31,6 +33,17 @@ module cyb_window_store_bank
   addr_t [ NUM_READS-1:0][NUM_BANKS-1:0]            rd_addr;
   logic  [ NUM_READS-1:0][NUM_BANKS-1:0][WIDTH-1:0] rd_data;
 
+  typedef logic [NUM_WRITES-1:0][NUM_BANKS-1:0][NUM_ADDRS-1:0] reach_t;
+
+  function automatic reach_t last_port_reach();
+    reach_t reach;
+    reach = '1;
+    reach[NUM_WRITES-1][0] = LAST_REACH;
+    return reach;
+  endfunction
+
+  localparam reach_t Reach = last_port_reach();
+
   // Unmasked arrays get whole-tile masks, as in the slices.
   always_comb begin
     wr_en   = '0;
@@ -51,10 +64,11 @@ module cyb_window_store_bank
   end
 
   cyb_window_store #(
-      .NUM_BUFS  (NUM_BUFS),
-      .WIDTH     (WIDTH),
-      .NUM_WRITES(NUM_WRITES),
-      .NUM_READS (NUM_READS)
+      .NUM_BUFS   (NUM_BUFS),
+      .WIDTH      (WIDTH),
+      .NUM_WRITES (NUM_WRITES),
+      .NUM_READS  (NUM_READS),
+      .WRITE_REACH(Reach)
   ) u_store (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
