@@ -12,6 +12,7 @@ module cyb_window_owner
   import cyb_window_pkg::*;
 #(
     parameter int unsigned NUM_BUFS     = SOFT_BUFS,
+    parameter int unsigned NUM_ARRIVALS = 1,
     parameter int unsigned NUM_RELEASES = 1,
     parameter int unsigned NUM_LOOKUPS  = 1,
     parameter int unsigned BUF_W        = (NUM_BUFS > 1) ? $clog2(NUM_BUFS) : 1
@@ -19,16 +20,16 @@ module cyb_window_owner
     input logic clk_i,
     input logic rst_ni,
 
-    // arrival of a group
-    input logic  [NUM_BANKS-1:0] arrive_en_i,
-    input logic  [    BUF_W-1:0] arrive_buf_i,
-    input addr_t [NUM_BANKS-1:0] arrive_addr_i,
-    input tag_t                  arrive_tag_i,
-    input logic  [NUM_BANKS-1:0] arrive_resident_i,
+    // arrivals
+    input logic  [NUM_ARRIVALS-1:0][NUM_BANKS-1:0] arrive_en_i,
+    input logic  [NUM_ARRIVALS-1:0][    BUF_W-1:0] arrive_buf_i,
+    input addr_t [NUM_ARRIVALS-1:0][NUM_BANKS-1:0] arrive_addr_i,
+    input tag_t  [NUM_ARRIVALS-1:0]                arrive_tag_i,
+    input logic  [NUM_ARRIVALS-1:0][NUM_BANKS-1:0] arrive_resident_i,
 
     // the tile an arrival replaces, while it is still resident
-    output logic [NUM_BANKS-1:0] arrive_busy_o,
-    output tag_t [NUM_BANKS-1:0] arrive_busy_tag_o,
+    output logic [NUM_ARRIVALS-1:0][NUM_BANKS-1:0] arrive_busy_o,
+    output tag_t [NUM_ARRIVALS-1:0][NUM_BANKS-1:0] arrive_busy_tag_o,
 
     // end of residence
     input logic  [NUM_RELEASES-1:0][NUM_BANKS-1:0] release_en_i,
@@ -88,21 +89,29 @@ module cyb_window_owner
           end
         end
       end
-      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
-        if (arrive_en_i[bank]) begin
-          resident_q[arrive_buf_i][bank][arrive_addr_i[bank]] <= arrive_resident_i[bank];
-          tag_q[arrive_buf_i][bank][arrive_addr_i[bank]]      <= arrive_tag_i;
+      for (int unsigned port = 0; port < NUM_ARRIVALS; port++) begin
+        for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+          if (arrive_en_i[port][bank]) begin
+            resident_q[arrive_buf_i[port]][bank][arrive_addr_i[port][bank]] <=
+                arrive_resident_i[port][bank];
+            tag_q[arrive_buf_i[port]][bank][arrive_addr_i[port][bank]] <= arrive_tag_i[port];
+          end
         end
       end
     end
   end
 
   always_comb begin
-    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
-      arrive_busy_o[bank] = arrive_en_i[bank]
-          && resident_q[arrive_buf_i][bank][arrive_addr_i[bank]]
-          && !released[arrive_buf_i][bank][arrive_addr_i[bank]];
-      arrive_busy_tag_o[bank] = tag_q[arrive_buf_i][bank][arrive_addr_i[bank]];
+    for (int unsigned port = 0; port < NUM_ARRIVALS; port++) begin
+      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+        logic  [BUF_W-1:0] buffer;
+        addr_t             addr;
+        buffer = arrive_buf_i[port];
+        addr = arrive_addr_i[port][bank];
+        arrive_busy_o[port][bank] = arrive_en_i[port][bank] && resident_q[buffer][bank][addr]
+            && !released[buffer][bank][addr];
+        arrive_busy_tag_o[port][bank] = tag_q[buffer][bank][addr];
+      end
     end
     for (int unsigned port = 0; port < NUM_RELEASES; port++) begin
       for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
@@ -125,8 +134,14 @@ module cyb_window_owner
         addr = look_addr_i[port][bank];
         held = resident_q[buffer][bank][addr] && (tag_q[buffer][bank][addr] == look_tag_i[port]);
         leaving = released[buffer][bank][addr];
-        arriving = arrive_en_i[bank] && arrive_resident_i[bank] && (arrive_buf_i == buffer)
-            && (arrive_addr_i[bank] == addr) && (arrive_tag_i == look_tag_i[port]);
+        arriving = 1'b0;
+        for (int unsigned arrival = 0; arrival < NUM_ARRIVALS; arrival++) begin
+          if (arrive_en_i[arrival][bank] && arrive_resident_i[arrival][bank]
+              && (arrive_buf_i[arrival] == buffer) && (arrive_addr_i[arrival][bank] == addr)
+              && (arrive_tag_i[arrival] == look_tag_i[port])) begin
+            arriving = 1'b1;
+          end
+        end
         look_ok_o[port][bank] = (held && !leaving) || arriving;
         look_leaving_o[port][bank] = held && leaving;
       end
