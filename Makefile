@@ -191,11 +191,13 @@ synth_resets = $(or $(SYNTH_RESETS_$(1)),rst_ni)
 # tile arrays as black boxes 8.8 GB in its twelfth, both unfinished. Slice 1
 # with black-box arrays takes 3.9 GB. The other slice targets stay for a
 # larger machine, and make synth runs the window by parts: slice 1 without
-# its arrays, the copy pipeline, the ownership table of each slice, and each
-# kind of tile array as one bank of its 18. Slices 2 to 4 take e_s = 7 from
-# the previous boundary, as in the top.
+# its arrays, the copy pipeline, slice 4's hold registers, the ownership
+# table of each slice, and each kind of tile array as one bank of its 18.
+# Slices 2 and 3 take e_s = 7 from the previous boundary, as in the top. The
+# 3-write 2-read bank with every port on every tile is in no slice and is
+# kept to compare slice 4 against.
 WINDOW_SLICES := cyb_window_entry cyb_window_soft cyb_window_last cyb_window_hard
-WINDOW_PARTS := cyb_window_copy $(addprefix cyb_window_owner_,entry soft last hard)
+WINDOW_PARTS := cyb_window_copy cyb_window_hold $(addprefix cyb_window_owner_,entry soft last hard)
 WINDOW_BANKS := $(addprefix cyb_window_bank_,soft_w1r1 soft_w2r1 soft_w1r2 soft_w3r1 soft_w2r2 \
 	soft_w3r2 soft_w2r2_held soft_w3r2_held hard_w6r4 hard_w1r1)
 WINDOW_UNITS := $(WINDOW_SLICES) $(WINDOW_PARTS) $(WINDOW_BANKS)
@@ -203,14 +205,13 @@ SYNTH_UNITS += cyb_window_entry $(WINDOW_PARTS) $(WINDOW_BANKS)
 
 $(foreach unit,$(WINDOW_SLICES),$(eval SYNTH_BLACKBOX_$(unit) := cyb_window_store))
 SYNTH_PARAMS_cyb_window_soft := COPY_TICKS=7
-SYNTH_PARAMS_cyb_window_last := COPY_TICKS=7
 SYNTH_PARAMS_cyb_window_copy := COPY_TICKS=7
 
 $(foreach unit,$(filter cyb_window_owner_%,$(WINDOW_PARTS)),$(eval SYNTH_TOP_$(unit) := cyb_window_owner))
 window_owner_params = NUM_BUFS=$(1) NUM_RELEASES=$(2) NUM_LOOKUPS=$(3)
 SYNTH_PARAMS_cyb_window_owner_entry := $(call window_owner_params,2,1,1)
 SYNTH_PARAMS_cyb_window_owner_soft := $(call window_owner_params,2,1,3)
-SYNTH_PARAMS_cyb_window_owner_last := $(call window_owner_params,2,2,2)
+SYNTH_PARAMS_cyb_window_owner_last := $(call window_owner_params,2,2,2) NUM_ARRIVALS=2
 SYNTH_PARAMS_cyb_window_owner_hard := $(call window_owner_params,5,1,5)
 
 $(foreach unit,$(WINDOW_BANKS),$(eval SYNTH_TOP_$(unit) := cyb_window_store_bank))

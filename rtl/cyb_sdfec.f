@@ -19,6 +19,7 @@ cyb_hiho.sv
 cyb_window_owner.sv
 cyb_window_store.sv
 cyb_window_copy.sv
+cyb_window_hold.sv
 cyb_window_entry.sv
 cyb_window_soft.sv
 cyb_window_hard.sv

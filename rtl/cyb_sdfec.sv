@@ -272,9 +272,7 @@ module cyb_sdfec
   half_bit_t                    plane_ch;
   half_bit_t                    plane_d;
 
-  cyb_window_last #(
-      .COPY_TICKS(E_GAP[NUM_SOFT-1])
-  ) u_slice4 (
+  cyb_window_last u_slice4 (
       .clk_i           (clk_tick),
       .rst_ni          (rst_dp_n),
       .fwd_i           (fwd[NUM_SOFT-1]),

@@ -1,19 +1,19 @@
 // Window slice of stage 4: the soft fields up to R4's copy
 //
-// Blocks arrive from slice 3 as C3 reads them, and R4 reads each row group
-// here, forms ch and the decision of every position and passes both to the
-// hard plane as its copy. A stage-3 column write that lands in or after
-// R4's read of its row group also reads the old fields, and the positions
-// whose decision it changes go to the hard plane as an update.
+// Blocks arrive from slice 3 straight from C3's read register, one tick after
+// the read. The few tiles whose place still holds the block two slots
+// earlier wait in hold registers until R4 has read that block's row group.
+// R4 reads each row group here, forms ch and the decision of every position
+// and passes both to the hard plane as its copy. A stage-3 column write that
+// lands in or after R4's read of its row group also reads the old fields, and
+// the positions whose decision it changes go to the hard plane as an update.
 
 `include "cyb_assert.svh"
 
 module cyb_window_last
   import cyb_pkg::*;
   import cyb_window_pkg::*;
-#(
-    parameter int unsigned COPY_TICKS = 2
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -40,6 +40,30 @@ module cyb_window_last
   localparam int unsigned TileW = $bits(tile_llr_t);
 
   typedef logic [1:0][NUM_BANKS-1:0][TileW-1:0] read_data_t;
+  typedef logic [NUM_BANKS-1:0][NUM_ADDRS-1:0] reach_t;
+
+  // A held tile must be one that R4 releases, and stage 3's late row write
+  // of it must land no earlier than the tile itself, because the hold
+  // registers take no writes.
+  if (HOLD_SPAN <= UPDATE_SPAN) begin : g_hold_after_update
+    $error("a held tile would wait for a stage-3 column write");
+  end
+  if (L_SOFT < E_GAP[NUM_SOFT-1]) begin : g_row_write_after_hold
+    $error("a stage-3 row write would land on a held tile");
+  end
+
+  function automatic reach_t held_reach();
+    reach_t reach;
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int unsigned addr = 0; addr < NUM_ADDRS; addr++) begin
+        reach[bank][addr] = held_tile(addr, int'(mod_sub(bank, addr)));
+      end
+    end
+    return reach;
+  endfunction
+
+  localparam reach_t HeldReach = held_reach();
+  localparam reach_t AllTiles = '1;
 
   // stage 3 write-back
   group_t                    prev_group;
@@ -61,33 +85,59 @@ module cyb_window_last
   // late_column: tile (a, b) of this column write has been copied by R4
   always_comb begin
     for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
-      prev_row_store[bank] = prev_wb_row_en_i && (row_delta(prev_group, bank) >= int'(COPY_TICKS));
+      prev_row_store[bank] = prev_wb_row_en_i && (row_delta(prev_group, bank) > 0);
       prev_row_addr[bank]  = prev_group;
       prev_col_addr[bank]  = bank_addr(prev_group, 1'b1, bank);
       late_column[bank]    = int'(prev_col_addr[bank]) <= int'(prev_group) + UPDATE_SPAN;
     end
   end
 
-  // arriving copy
-  fwd_t                  copy;
+  // direct copy, all but the held tiles
+  logic  [NUM_BANKS-1:0] copy_en;
   addr_t [NUM_BANKS-1:0] copy_addr;
-
-  cyb_window_copy #(
-      .COPY_TICKS(COPY_TICKS)
-  ) u_copy (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .fwd_i      (fwd_i),
-      .wb_row_en_i(prev_wb_row_en_i),
-      .wb_group_i (prev_group),
-      .wb_tag_i   (prev_row_tag),
-      .wb_banks_i (prev_row_banks),
-      .copy_o     (copy)
-  );
 
   always_comb begin
     for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
-      copy_addr[bank] = bank_addr(copy.group, 1'b1, bank);
+      copy_addr[bank] = bank_addr(fwd_i.group, 1'b1, bank);
+      copy_en[bank]   = fwd_i.valid && !held_tile(int'(copy_addr[bank]), int'(fwd_i.group));
+    end
+  end
+
+  // held tiles
+  logic      [NUM_BANKS-1:0] land_en;
+  addr_t     [NUM_BANKS-1:0] land_addr;
+  tag_t                      land_tag;
+  logic      [NUM_BANKS-1:0] land_resident;
+  tile_llr_t [NUM_BANKS-1:0] land_llr;
+  tile_ext_t [NUM_BANKS-1:0] land_ext_row;
+  tile_ext_t [NUM_BANKS-1:0] land_ext_col;
+
+  cyb_window_hold u_hold (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .fwd_i          (fwd_i),
+      .land_en_o      (land_en),
+      .land_addr_o    (land_addr),
+      .land_tag_o     (land_tag),
+      .land_resident_o(land_resident),
+      .land_llr_o     (land_llr),
+      .land_ext_row_o (land_ext_row),
+      .land_ext_col_o (land_ext_col)
+  );
+
+  // store ports: direct copy, held tiles
+  tile_llr_t [1:0][NUM_BANKS-1:0] arrive_llr;
+  tile_ext_t [1:0][NUM_BANKS-1:0] arrive_ext_row;
+  tile_ext_t [1:0][NUM_BANKS-1:0] arrive_ext_col;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      arrive_llr[0][bank]     = fwd_i.llr[bank];
+      arrive_ext_row[0][bank] = fwd_i.ext_row[bank];
+      arrive_ext_col[0][bank] = fwd_i.ext_col[bank];
+      arrive_llr[1][bank]     = land_llr[bank];
+      arrive_ext_row[1][bank] = land_ext_row[bank];
+      arrive_ext_col[1][bank] = land_ext_col[bank];
     end
   end
 
@@ -104,25 +154,26 @@ module cyb_window_last
   end
 
   // ownership
-  logic [NUM_BANKS-1:0]                arrive_busy;
-  tag_t [NUM_BANKS-1:0]                arrive_busy_tag;
-  logic [          1:0][NUM_BANKS-1:0] release_resident;
-  tag_t [          1:0][NUM_BANKS-1:0] release_tag;
-  logic [          1:0][NUM_BANKS-1:0] look_ok;
-  logic [          1:0][NUM_BANKS-1:0] look_leaving;
+  logic [1:0][NUM_BANKS-1:0] arrive_busy;
+  tag_t [1:0][NUM_BANKS-1:0] arrive_busy_tag;
+  logic [1:0][NUM_BANKS-1:0] release_resident;
+  tag_t [1:0][NUM_BANKS-1:0] release_tag;
+  logic [1:0][NUM_BANKS-1:0] look_ok;
+  logic [1:0][NUM_BANKS-1:0] look_leaving;
 
   cyb_window_owner #(
       .NUM_BUFS    (SOFT_BUFS),
+      .NUM_ARRIVALS(2),
       .NUM_RELEASES(2),
       .NUM_LOOKUPS (2)
   ) u_owner (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .arrive_en_i       ({NUM_BANKS{copy.valid}}),
-      .arrive_buf_i      (copy.tag[0]),
-      .arrive_addr_i     (copy_addr),
-      .arrive_tag_i      (copy.tag),
-      .arrive_resident_i (copy.resident),
+      .arrive_en_i       ({land_en, copy_en}),
+      .arrive_buf_i      ({land_tag[0], fwd_i.tag[0]}),
+      .arrive_addr_i     ({land_addr, copy_addr}),
+      .arrive_tag_i      ({land_tag, fwd_i.tag}),
+      .arrive_resident_i ({land_resident, fwd_i.resident}),
       .arrive_busy_o     (arrive_busy),
       .arrive_busy_tag_o (arrive_busy_tag),
       .release_en_i      ({{NUM_BANKS{prev_wb_ctl_i.valid}} & late_column, row_done}),
@@ -144,70 +195,73 @@ module cyb_window_last
   assign prev_row_ok = look_ok[0];
   assign prev_col_ok = look_ok[1] | look_leaving[1];
 
-  // L: copy
+  // L: copy, held tiles
   read_data_t llr_read;
 
   cyb_window_store #(
       .NUM_BUFS       (SOFT_BUFS),
       .WIDTH          (TileW),
-      .NUM_WRITES     (1),
+      .NUM_WRITES     (2),
       .NUM_READS      (2),
-      .MAX_BUF_WRITES (1),
-      .MAX_TILE_WRITES(1)
+      .MAX_BUF_WRITES (2),
+      .MAX_TILE_WRITES(1),
+      .WRITE_REACH    ({HeldReach, AllTiles})
   ) u_llr (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .wr_en_i  ({NUM_BANKS{copy.valid}}),
-      .wr_buf_i (copy.tag[0]),
-      .wr_addr_i(copy_addr),
-      .wr_mask_i({NUM_BANKS{SOFT_TILE_ONES}}),
-      .wr_data_i(copy.llr),
+      .wr_en_i  ({land_en, copy_en}),
+      .wr_buf_i ({land_tag[0], fwd_i.tag[0]}),
+      .wr_addr_i({land_addr, copy_addr}),
+      .wr_mask_i({2 * NUM_BANKS{SOFT_TILE_ONES}}),
+      .wr_data_i(arrive_llr),
       .rd_buf_i ({prev_col_tag[0], ctl_i.desc.tag[0]}),
       .rd_addr_i({prev_col_addr, row_addr}),
       .rd_data_o(llr_read)
   );
 
-  // W_R: copy, stage 3's late rows
+  // W_R: copy, held tiles, stage 3's late rows
   read_data_t ext_row_read;
 
   cyb_window_store #(
       .NUM_BUFS       (SOFT_BUFS),
       .WIDTH          (TileW),
-      .NUM_WRITES     (2),
+      .NUM_WRITES     (3),
       .NUM_READS      (2),
-      .MAX_BUF_WRITES (2),
-      .MAX_TILE_WRITES(2)
+      .MAX_BUF_WRITES (3),
+      .MAX_TILE_WRITES(2),
+      .WRITE_REACH    ({AllTiles, HeldReach, AllTiles})
   ) u_ext_row (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .wr_en_i  ({prev_row_store & prev_row_ok, {NUM_BANKS{copy.valid}}}),
-      .wr_buf_i ({prev_row_tag[0], copy.tag[0]}),
-      .wr_addr_i({prev_row_addr, copy_addr}),
-      .wr_mask_i({2 * NUM_BANKS{SOFT_TILE_ONES}}),
-      .wr_data_i({prev_row_banks, copy.ext_row}),
+      .wr_en_i  ({prev_row_store & prev_row_ok, land_en, copy_en}),
+      .wr_buf_i ({prev_row_tag[0], land_tag[0], fwd_i.tag[0]}),
+      .wr_addr_i({prev_row_addr, land_addr, copy_addr}),
+      .wr_mask_i({3 * NUM_BANKS{SOFT_TILE_ONES}}),
+      .wr_data_i({prev_row_banks, arrive_ext_row}),
       .rd_buf_i ({prev_col_tag[0], ctl_i.desc.tag[0]}),
       .rd_addr_i({prev_col_addr, row_addr}),
       .rd_data_o(ext_row_read)
   );
 
-  // W_C: copy, stage 3's columns
+  // W_C: copy, held tiles, stage 3's columns
   read_data_t ext_col_read;
 
   cyb_window_store #(
       .NUM_BUFS       (SOFT_BUFS),
       .WIDTH          (TileW),
-      .NUM_WRITES     (2),
+      .NUM_WRITES     (3),
       .NUM_READS      (2),
-      .MAX_BUF_WRITES (2),
-      .MAX_TILE_WRITES(1)
+      .MAX_BUF_WRITES (3),
+      .MAX_TILE_WRITES(1),
+      .WRITE_REACH    ({AllTiles, HeldReach, AllTiles})
   ) u_ext_col (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .wr_en_i  ({{NUM_BANKS{prev_wb_col_en_i}} & prev_col_ok, {NUM_BANKS{copy.valid}}}),
-      .wr_buf_i ({prev_col_tag[0], copy.tag[0]}),
-      .wr_addr_i({prev_col_addr, copy_addr}),
-      .wr_mask_i({2 * NUM_BANKS{SOFT_TILE_ONES}}),
-      .wr_data_i({prev_col_banks, copy.ext_col}),
+      .wr_en_i  ({{NUM_BANKS{prev_wb_col_en_i}} & prev_col_ok, land_en, copy_en}),
+      .wr_buf_i ({prev_col_tag[0], land_tag[0], fwd_i.tag[0]}),
+      .wr_addr_i({prev_col_addr, land_addr, copy_addr}),
+      .wr_mask_i({3 * NUM_BANKS{SOFT_TILE_ONES}}),
+      .wr_data_i({prev_col_banks, arrive_ext_col}),
       .rd_buf_i ({prev_col_tag[0], ctl_i.desc.tag[0]}),
       .rd_addr_i({prev_col_addr, row_addr}),
       .rd_data_o(ext_col_read)
@@ -293,24 +347,26 @@ module cyb_window_last
 
   // ownership checks
 `ifndef SYNTHESIS
-  logic [NUM_BANKS-1:0] busy_live;
-  logic [NUM_BANKS-1:0] row_foreign;
-  logic [NUM_BANKS-1:0] col_foreign;
+  logic [          1:0][NUM_BANKS-1:0] busy_live;
+  logic [NUM_BANKS-1:0]                row_foreign;
+  logic [NUM_BANKS-1:0]                col_foreign;
 
   always_comb begin
     for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
-      busy_live[bank]   = arrive_busy[bank] && live_i[arrive_busy_tag[bank]];
+      for (int unsigned port = 0; port < 2; port++) begin
+        busy_live[port][bank] = arrive_busy[port][bank] && live_i[arrive_busy_tag[port][bank]];
+      end
       row_foreign[bank] = release_resident[0][bank] && (release_tag[0][bank] != ctl_i.desc.tag);
       col_foreign[bank] = release_resident[1][bank] && (release_tag[1][bank] != prev_col_tag);
     end
   end
 `endif
 
-  `CYB_ASSERT(CopyOverwritesNoLiveBlock, copy.valid |-> busy_live == '0, clk_i, rst_ni)
+  `CYB_ASSERT(CopyOverwritesNoLiveBlock, busy_live == '0, clk_i, rst_ni)
   `CYB_ASSERT(PreviousWriteInItsTick, prev_wb_row_en_i |-> prev_wb_ctl_i.valid, clk_i, rst_ni)
   `CYB_ASSERT(ColumnWithRow, prev_wb_col_en_i |-> prev_wb_row_en_i, clk_i, rst_ni)
   `CYB_ASSERT(LateRowWriteBeforeRead, (prev_row_store & look_leaving[0]) == '0, clk_i, rst_ni)
-  `CYB_ASSERT(CopyOntoFreeTiles, copy.valid |-> arrive_busy == '0, clk_i, rst_ni)
+  `CYB_ASSERT(CopyOntoFreeTiles, arrive_busy == '0, clk_i, rst_ni)
   `CYB_ASSERT(LateRowWriteOwnedTile, (prev_row_store & ~prev_row_ok) == '0, clk_i, rst_ni)
   `CYB_ASSERT(ColumnWriteOwnedTile, prev_wb_col_en_i |-> prev_col_ok == '1, clk_i, rst_ni)
   `CYB_ASSERT(RowReadOwnBlock, ctl_i.valid |-> row_foreign == '0, clk_i, rst_ni)

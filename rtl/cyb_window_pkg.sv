@@ -23,6 +23,14 @@ package cyb_window_pkg;
   localparam int signed UPDATE_SPAN = int'(O_STAGE[2]) + int'(SLOT_TICKS) + int'(L_SOFT)
       - int'(O_STAGE[3]);
 
+  // Slice 4 writes a forwarded tile one tick after C3 reads it. The place of
+  // tile (a, b) holds the block two slots earlier until R4 reads its row
+  // group a, so a tile with a - b > HOLD_SPAN waits a - b - HOLD_SPAN ticks
+  // in a hold register first.
+  localparam int signed HOLD_SPAN = int'(O_STAGE[2]) + 3 * int'(SLOT_TICKS) + 1 - int'(O_STAGE[3]);
+  localparam int unsigned HOLD_TICKS = (int'(NUM_GROUPS) - 1 > HOLD_SPAN) ?
+      int'(NUM_GROUPS) - 1 - HOLD_SPAN : 0;
+
   typedef logic [GROUP_W-1:0] group_t;
   typedef logic [GROUP_W-1:0] addr_t;
   typedef llr_t [TILE-1:0][TILE-1:0] tile_llr_t;
@@ -85,6 +93,10 @@ package cyb_window_pkg;
 
   function automatic tag_t tag_prev(input tag_t tag);
     return tag - tag_t'(1);
+  endfunction
+
+  function automatic logic held_tile(input int unsigned row, input int unsigned column);
+    return int'(row) - int'(column) > HOLD_SPAN;
   endfunction
 
   function automatic int row_delta(input group_t group, input int unsigned bank);

@@ -109,6 +109,19 @@ module cyb_formal_slice
     fwd.resident = {NUM_BANKS{older_forward}};
   end
 
+  // Position in the ring of the tick where the sequencer of that offset
+  // gives (tag, group), and of this tick
+  function automatic int unsigned ring_pos(input tag_t block, input group_t index,
+                                           input int unsigned offset);
+    int unsigned pos;
+    pos = (int'(block) * SLOT_TICKS + int'(index) + offset) % Turn;
+    return pos;
+  endfunction
+
+  int unsigned base_pos;
+
+  assign base_pos = ring_pos(tag[Base], group[Base], 0);
+
   ctl_t read_ctl;
   ctl_t prev_ctl;
   ctl_t own_ctl;
@@ -263,9 +276,7 @@ module cyb_formal_slice
     plane_copy_t   plane_copy;
     plane_update_t plane_update;
 
-    cyb_window_last #(
-        .COPY_TICKS(E_GAP[PrevStage])
-    ) u_slice (
+    cyb_window_last u_slice (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .fwd_i           (fwd),
@@ -319,29 +330,132 @@ module cyb_formal_slice
     `CYB_ASSERT(UpdateOnCopiedTiles, update_tile_ok == '1, clk_i, rst_ni)
 `endif
 
-    logic  [1:0][NUM_BANKS-1:0] row_en;
-    tag_t  [1:0]                row_tag;
-    addr_t [1:0][NUM_BANKS-1:0] row_addr;
-    logic  [1:0]                row_buf;
-    logic  [1:0][NUM_BANKS-1:0] col_en;
-    tag_t  [1:0]                col_tag;
-    addr_t [1:0][NUM_BANKS-1:0] col_addr;
-    logic  [1:0]                col_buf;
+    // Arrivals. A tile lands straight from the forward one tick after C3's
+    // read, or from its hold register in the tick R4 reads its row group of
+    // the block two slots earlier, exactly when held_tile says it waits.
+    // Either way the block two slots earlier is done with the place (its R4
+    // read or stage-3 update was in this tick or before), and the arriving
+    // block's own R4 read comes later. Every stage-3 row write that slice 4
+    // takes lands in or after its tile's arrival.
+    logic  [          1:0][NUM_BANKS-1:0] arrival_en;
+    tag_t  [          1:0]                arrival_tag;
+    addr_t [          1:0][NUM_BANKS-1:0] arrival_addr;
+    logic  [          1:0][NUM_BANKS-1:0] arrive_on_rule;
+    logic  [          1:0][NUM_BANKS-1:0] arrive_after_last_use;
+    logic  [          1:0][NUM_BANKS-1:0] arrive_before_read;
+    logic  [NUM_BANKS-1:0]                row_after_arrival;
 
-    assign row_en   = {u_slice.prev_row_store, {NUM_BANKS{u_slice.copy.valid}}};
-    assign row_tag  = {u_slice.prev_row_tag, u_slice.copy.tag};
-    assign row_addr = {u_slice.prev_row_addr, u_slice.copy_addr};
-    assign row_buf  = {row_tag[1][0], row_tag[0][0]};
-    assign col_en   = {{NUM_BANKS{prev_col_en}}, {NUM_BANKS{u_slice.copy.valid}}};
-    assign col_tag  = {u_slice.prev_col_tag, u_slice.copy.tag};
-    assign col_addr = {u_slice.prev_col_addr, u_slice.copy_addr};
-    assign col_buf  = {col_tag[1][0], col_tag[0][0]};
+    assign arrival_en   = {u_slice.land_en, u_slice.copy_en};
+    assign arrival_tag  = {u_slice.land_tag, fwd.tag};
+    assign arrival_addr = {u_slice.land_addr, u_slice.copy_addr};
+
+    function automatic int unsigned ticks_since(input int unsigned pos);
+      return (base_pos >= pos) ? base_pos - pos : base_pos + Turn - pos;
+    endfunction
+
+    // tick of the arrival of tile (a, b) of the block with this tag
+    function automatic int unsigned arrival_pos(input tag_t block, input group_t row,
+                                                input group_t column);
+      return held_tile(int'(row), int'(column)) ? ring_pos(block - 2'd2, row, O_STAGE[NUM_SOFT]) :
+          ring_pos(block + 1'b1, column, O_STAGE[PrevStage] + 1);
+    endfunction
+
+    always_comb begin
+      arrive_on_rule        = '1;
+      arrive_after_last_use = '1;
+      arrive_before_read    = '1;
+      row_after_arrival     = '1;
+      for (int unsigned port = 0; port < 2; port++) begin
+        for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+          group_t      row;
+          group_t      column;
+          int unsigned last_use;
+          row = arrival_addr[port][bank];
+          column = mod_sub(bank, int'(row));
+          last_use = (int'(row) > int'(column) + UPDATE_SPAN) ?
+              ring_pos(arrival_tag[port] - 2'd2, row, O_STAGE[NUM_SOFT]) :
+              ring_pos(arrival_tag[port] - 1'b1, column, O_STAGE[PrevStage] + L_SOFT);
+          if (arrival_en[port][bank]) begin
+            arrive_on_rule[port][bank] = (row < GROUP_W'(NUM_GROUPS)) &&
+                ((port == 1) == held_tile(int'(row), int'(column))) &&
+                (arrival_pos(arrival_tag[port], row, column) == base_pos);
+            arrive_after_last_use[port][bank] = ticks_since(last_use) < Turn / 2;
+            arrive_before_read[port][bank] = (
+                ticks_since(ring_pos(arrival_tag[port], row, O_STAGE[NUM_SOFT])) >= Turn / 2);
+          end
+        end
+      end
+      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+        if (u_slice.prev_row_store[bank]) begin
+          row_after_arrival[bank] = ticks_since(
+            arrival_pos(
+              u_slice.prev_row_tag, u_slice.prev_group, mod_sub(bank, int'(u_slice.prev_group)))
+          ) < Turn / 2;
+        end
+      end
+    end
+
+`ifdef FORMAL
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        ArrivalOnRule : assert (arrive_on_rule == '1);
+        ArrivalAfterLastUse : assert (arrive_after_last_use == '1);
+        ArrivalBeforeRowRead : assert (arrive_before_read == '1);
+        LateRowAfterArrival : assert (row_after_arrival == '1);
+      end
+    end
+`else
+    `CYB_ASSERT(ArrivalOnRule, arrive_on_rule == '1, clk_i, rst_ni)
+    `CYB_ASSERT(ArrivalAfterLastUse, arrive_after_last_use == '1, clk_i, rst_ni)
+    `CYB_ASSERT(ArrivalBeforeRowRead, arrive_before_read == '1, clk_i, rst_ni)
+    `CYB_ASSERT(LateRowAfterArrival, row_after_arrival == '1, clk_i, rst_ni)
+`endif
+
+    // Write budget. L: copy and held tiles, which never meet. W_R: copy, held
+    // tiles and stage 3's late rows, where only the copy and a late row may
+    // meet on a tile. W_C: copy, held tiles and stage 3's columns, which never
+    // meet.
+    logic  [1:0][NUM_BANKS-1:0] llr_en;
+    logic  [1:0]                llr_buf;
+    logic  [2:0][NUM_BANKS-1:0] row_en;
+    tag_t  [2:0]                row_tag;
+    addr_t [2:0][NUM_BANKS-1:0] row_addr;
+    logic  [2:0]                row_buf;
+    logic  [2:0][NUM_BANKS-1:0] col_en;
+    tag_t  [2:0]                col_tag;
+    addr_t [2:0][NUM_BANKS-1:0] col_addr;
+    logic  [2:0]                col_buf;
+
+    assign llr_en   = arrival_en;
+    assign llr_buf  = {arrival_tag[1][0], arrival_tag[0][0]};
+    assign row_en   = {u_slice.prev_row_store, arrival_en};
+    assign row_tag  = {u_slice.prev_row_tag, arrival_tag};
+    assign row_addr = {u_slice.prev_row_addr, arrival_addr};
+    assign row_buf  = {row_tag[2][0], row_tag[1][0], row_tag[0][0]};
+    assign col_en   = {{NUM_BANKS{prev_col_en}}, arrival_en};
+    assign col_tag  = {u_slice.prev_col_tag, arrival_tag};
+    assign col_addr = {u_slice.prev_col_addr, arrival_addr};
+    assign col_buf  = {col_tag[2][0], col_tag[1][0], col_tag[0][0]};
 
     cyb_tile_writes_check #(
         .NUM_WRITES       (2),
         .BUF_W            (1),
         .MAX_BUFFER_WRITES(2),
-        .ALLOWED          (4'(1 << 1))
+        .ALLOWED          ('0)
+    ) u_llr_check (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .wr_en_i  (llr_en),
+        .wr_buf_i (llr_buf),
+        .wr_tag_i (arrival_tag),
+        .wr_addr_i(arrival_addr)
+    );
+
+    cyb_tile_writes_check #(
+        .NUM_WRITES       (3),
+        .BUF_W            (1),
+        .MAX_BUFFER_WRITES(3),
+        .ALLOWED          (9'(1 << 2))
     ) u_row_check (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
@@ -352,9 +466,9 @@ module cyb_formal_slice
     );
 
     cyb_tile_writes_check #(
-        .NUM_WRITES       (2),
+        .NUM_WRITES       (3),
         .BUF_W            (1),
-        .MAX_BUFFER_WRITES(2),
+        .MAX_BUFFER_WRITES(3),
         .ALLOWED          ('0)
     ) u_col_check (
         .clk_i    (clk_i),
@@ -369,17 +483,6 @@ module cyb_formal_slice
 `ifdef FORMAL
   // Lemmas for the induction: the sequencers against the reference and the
   // ticks since reset
-  function automatic int unsigned ring_pos(input tag_t tag, input group_t group,
-                                           input int unsigned offset);
-    int unsigned pos;
-    pos = int'(tag) * SLOT_TICKS + int'(group) + offset;
-    return (pos >= Turn) ? pos - Turn : pos;
-  endfunction
-
-  int unsigned base_pos;
-
-  assign base_pos = ring_pos(tag[Base], group[Base], 0);
-
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       LemmaBase :
@@ -412,9 +515,10 @@ module cyb_formal_slice
     end
   end
 
-  // the copy pipeline: stage k holds the forward of k ticks ago
+  // the copy pipeline, or slice 4's record of recent forwards: stage k holds
+  // the forward of k ticks ago
   if (STAGE > 0) begin : g_copy_lemma
-    localparam int unsigned Depth = E_GAP[PrevStage] - 1;
+    localparam int unsigned Depth = (STAGE < NUM_SOFT) ? E_GAP[PrevStage] - 1 : HOLD_TICKS;
 
     for (genvar k = 1; k <= Depth; k++) begin : g_stage
       logic   held_valid;
@@ -426,9 +530,9 @@ module cyb_formal_slice
         assign held_tag   = g_soft.u_slice.u_copy.g_stage[k].stage_q.tag;
         assign held_group = g_soft.u_slice.u_copy.g_stage[k].stage_q.group;
       end else begin : g_last
-        assign held_valid = g_last.u_slice.u_copy.valid_q[k];
-        assign held_tag   = g_last.u_slice.u_copy.g_stage[k].stage_q.tag;
-        assign held_group = g_last.u_slice.u_copy.g_stage[k].stage_q.group;
+        assign held_valid = g_last.u_slice.u_hold.hold_valid_q[k];
+        assign held_tag   = g_last.u_slice.u_hold.hold_tag_q[k];
+        assign held_group = g_last.u_slice.u_hold.hold_group_q[k];
       end
 
       always_ff @(posedge clk_i) begin

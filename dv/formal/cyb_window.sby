@@ -53,6 +53,7 @@ cyb_window_hard.sv rtl/cyb_window_hard.sv
 cyb_tile_writes_check.sv dv/formal/cyb_tile_writes_check.sv
 cyb_formal_plane.sv dv/formal/cyb_formal_plane.sv
 cyb_window_copy.sv rtl/cyb_window_copy.sv
+cyb_window_hold.sv rtl/cyb_window_hold.sv
 cyb_window_soft.sv rtl/cyb_window_soft.sv
 cyb_window_entry.sv rtl/cyb_window_entry.sv
 cyb_window_last.sv rtl/cyb_window_last.sv
@@ -80,6 +81,7 @@ cyb_sched.sv
 cyb_window_owner.sv
 cyb_window_store.sv
 cyb_window_copy.sv
+cyb_window_hold.sv
 cyb_window_soft.sv
 cyb_window_entry.sv
 cyb_window_last.sv

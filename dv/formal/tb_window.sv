@@ -96,6 +96,15 @@ module tb_window;
     return 1'b0;
   endfunction
 
+  // ticks where slice 4 landed tiles from its hold registers
+  int unsigned held_landings = 0;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && (g_slice[3].u_slice.g_last.u_slice.u_hold.land_en_o != '0)) begin
+      held_landings <= held_landings + 1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n && meets(0, 1)) copy_meets <= copy_meets + 1;
     if (rst_n && meets(1, 2)) flip_meets <= flip_meets + 1;
@@ -137,10 +146,11 @@ module tb_window;
 
     $display("copy and update met %0d times, update and R4 flip %0d times, datapath resets %0d",
              copy_meets, flip_meets, resets);
-    if (copy_meets > 100 && flip_meets > 100 && resets > 1) begin
+    $display("held tiles landed in slice 4 in %0d ticks", held_landings);
+    if (copy_meets > 100 && flip_meets > 100 && held_landings > 100 && resets > 1) begin
       $display("PASS window_sva");
     end else begin
-      $display("FAIL window_sva: too few meetings or resets");
+      $display("FAIL window_sva: too few meetings, held tiles or resets");
     end
     $finish;
   end

@@ -6,6 +6,7 @@
 ../../rtl/cyb_window_store.sv
 ../../rtl/cyb_window_hard.sv
 ../../rtl/cyb_window_copy.sv
+../../rtl/cyb_window_hold.sv
 ../../rtl/cyb_window_soft.sv
 ../../rtl/cyb_window_entry.sv
 ../../rtl/cyb_window_last.sv
