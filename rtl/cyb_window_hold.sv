@@ -87,8 +87,6 @@ module cyb_window_hold
   // landing
   logic  [NUM_BANKS-1:0] seen;
   held_t [NUM_BANKS-1:0] land;
-  logic  [NUM_BANKS-1:0] land_twice;
-  logic                  land_mixed;
 
   // The first held tile of a bank is its default output, so a bank with one
   // held tile needs no multiplexer.
@@ -97,8 +95,6 @@ module cyb_window_hold
     land_addr_o = '0;
     land_tag_o  = '0;
     seen        = '0;
-    land_twice  = '0;
-    land_mixed  = 1'b0;
     for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
       land[bank] = '0;
     end
@@ -114,8 +110,6 @@ module cyb_window_hold
           if (!seen[bank] || now) land[bank] = held[row][column];
           seen[bank] = 1'b1;
           if (now) begin
-            if ((land_en_o != '0) && (hold_tag_q[k] != land_tag_o)) land_mixed = 1'b1;
-            land_twice[bank]  = land_en_o[bank];
             land_en_o[bank]   = 1'b1;
             land_addr_o[bank] = addr_t'(row);
             land_tag_o        = hold_tag_q[k];
@@ -130,6 +124,34 @@ module cyb_window_hold
       land_ext_col_o[bank]  = land[bank].ext_col;
     end
   end
+
+  // one held tile per bank and tick, all of one block
+`ifndef SYNTHESIS
+  logic [NUM_BANKS-1:0] landed;
+  logic [NUM_BANKS-1:0] land_twice;
+  logic                 land_mixed;
+
+  always_comb begin
+    landed     = '0;
+    land_twice = '0;
+    land_mixed = 1'b0;
+    for (int unsigned row = 0; row < NUM_ADDRS; row++) begin
+      for (int unsigned column = 0; column < NUM_GROUPS; column++) begin
+        if (held_tile(row, column)) begin
+          int     k;
+          group_t bank;
+          k    = int'(row) - int'(column) - HOLD_SPAN;
+          bank = mod_add(row, column);
+          if (hold_valid_q[k] && (hold_group_q[k] == group_t'(column))) begin
+            if (landed[bank]) land_twice[bank] = 1'b1;
+            if (hold_tag_q[k] != land_tag_o) land_mixed = 1'b1;
+            landed[bank] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+`endif
 
   `CYB_ASSERT(HeldTileLandsAlone, land_twice == '0, clk_i, rst_ni)
   `CYB_ASSERT(HeldTilesOfOneBlock, !land_mixed, clk_i, rst_ni)
