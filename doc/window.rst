@@ -85,7 +85,8 @@ Slice     Tile arrives (lands)            Last use                           Nex
 1         a (ingress)                     18 + b (C1 forward)                36 + a
 2         25 + b                          61 + b (C2 forward)                61 + b
 3         68 + b                          104 + b (C3 forward)               104 + b
-4         111 + b                         129 + a (R4), 126 + b (C3)         147 + b
+4         105 + b, held tiles 93 + a      129 + a (R4), 126 + b (C3)         141 + b or
+                                                                             129 + a
 hard      130 + a (R4 copy)               214 + a (egress)                   220 + a
 ========  ==============================  =================================  ==============
 
@@ -94,10 +95,13 @@ Forwarding
 
 C_s reads column group b in tick F. Its read register captures the stored
 tiles, which is what stage s must see, and the same register starts the
-forward. The copy then passes e_s - 1 pipeline registers at the entrance of
-slice s + 1 and lands in tick F + e_s. Landing that late is what lets two
-buffers per slice do: the block two slots behind takes the tile in the tick
-that C_(s+1) forwards it. With e_s = 2 the pipeline is one register.
+forward. Into slices 2 and 3 the copy then passes e_s - 1 pipeline
+registers at the entrance of the slice and lands in tick F + e_s. Landing
+that late is what lets two buffers per slice do: the block two slots behind
+takes the tile in the tick that C_(s+1) forwards it. With e_s = 2 the
+pipeline is one register. Slice 4 takes the copy straight from C3's read
+register and lands it in F + 1, except for a few tiles that wait in hold
+registers (see Direct copy into slice 4).
 
 The copy must carry every write of the block that lands in F or later, so
 the row write-back of stage s is split by tile, with
@@ -112,19 +116,23 @@ below 0         slice s storage
 e_s or more     slice s + 1 storage; at e_s it lands with the copy and wins
 ==============  ===========================================================
 
+Slice 4 has no copy pipeline, so there every W_R write with delta of 1 or
+more goes to its storage, and one with delta = 1 lands with the copy.
+
 In bank j the tile of row group a is b = (j - a) mod 18, so the routing is a
 fixed function of the row group and the bank. Column write-backs of stage s
 land L_SOFT ticks after the forward, after the copy, and always go to slice
 s + 1.
 
-Why the copy has a pipeline
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Where a copy waits
+~~~~~~~~~~~~~~~~~~
 
-We checked whether a forwarded tile could land straight in the next
-slice's buffers, or wait in storage that is idle at the time, instead of
-in e_s - 1 pipeline registers. The freshness rule is not affected either
-way, because only the place where a tile waits would change. Times below
-are ticks after 18k for tile (a, b) of B(k), with the current constants.
+A forwarded tile can land straight in the next slice's buffers, or wait in
+storage that is idle at the time, instead of in e_s - 1 pipeline
+registers, wherever its place there is free early enough. The freshness
+rule is not affected either way, because only the place where a tile waits
+changes. Times below are ticks after 18k for tile (a, b) of B(k), with the
+current constants.
 
 Slices 2 and 3 are full in every tick. A tile of B(k) lands in slice s + 1
 in F + e_s and is forwarded in F + 36 + e_s, and the tile of B(k + 2)
@@ -161,14 +169,82 @@ bank (2 writes and 2 reads against 2 writes and 1 read), so about
 replace holds 186,792 flip-flops, about 66,400 um2 at the area per bit of
 the copy part. We keep the pipeline there.
 
-At boundary 3 to 4 the copy could be written into slice 4 straight from
-C3's read register, in 105 + b. The place is idle by then for 309 of the 324
-tiles. The other 15 wait for B(k - 2)'s R4 read of row group a in 93 + a.
-This would save 241,056 flip-flops (3% of the window). It needs a second
-write port on each of slice 4's three arrays, because a held tile lands in
-the same tick, bank and buffer as a column group of the direct copy, and it
-changes slice 4's ownership checks and its formal proof. We have not built
-it.
+At boundary 3 to 4 the copy is written into slice 4 straight from C3's
+read register, as the next section describes.
+
+Direct copy into slice 4
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Slice 4 writes a forwarded tile of B(k) one tick after C3 reads it, in
+105 + b. For 309 of the 324 tiles, B(k - 2) is done with the place by then.
+The other 15 are the tiles with a - b > HOLD_SPAN (12 at the current
+constants), whose place B(k - 2) keeps until R4 reads its row group a in
+93 + a. Each of them waits in a register of its own in
+``cyb_window_hold`` and lands in that tick, at the closing edge, after R4's
+read has captured the old tile. A tile waits 1 to 5 ticks, and at most 9
+wait at once. For example, C3 reads tile (17, 0) in 104, the tile lands
+in 110, and R4 reads it in 146.
+
+A held tile lands in the same tick, bank and buffer as a column group of the
+direct copy, so each of slice 4's three arrays has a second arrival port.
+It reaches only the places that can take a held tile (15 addresses in banks
+13 to 17 and 0 to 3, in both buffers), and the store builds no write path
+from it to any other tile (``WRITE_REACH``). A held tile's own stage-3 row
+write lands in 108 + a, after the tile. The RTL checks at elaboration that
+this holds (L_SOFT >= e_3), so the hold registers never take a write.
+
+We decided by area before building it. Each part below was run alone with
+``make synth-<part>`` at the slow corner and 480 MHz. The held-port banks
+give the extra port three addresses of bank 0, as many as the fullest bank
+(bank 17) gets.
+
+=========================================  =======  ==========  ===========  ===========
+Part (``make synth-...``)                  Cells    Flip-flops  Area (um2)   Slack,
+                                                                             estimate
+                                                                             (ps)
+=========================================  =======  ==========  ===========  ===========
+``cyb_window_copy``, e_s = 7               607,440  280,104     99,528       +140.1
+``cyb_window_hold``                        101,327  38,945      16,509       +10.7
+``cyb_window_bank_soft_w1r2``              61,865   31,104      13,819       +2.1
+``cyb_window_bank_soft_w2r2``              93,851   31,104      17,674       +19.2
+``cyb_window_bank_soft_w3r2``              94,014   31,104      19,126       +4.0
+``cyb_window_bank_soft_w2r2_held``         67,575   31,104      14,523       +3.8
+``cyb_window_bank_soft_w3r2_held``         93,458   31,104      17,928       +8.1
+``cyb_window_owner_last``, 1 arrival       20,610   3,240       3,366        +0.9
+``cyb_window_owner_last``, 2 arrivals      31,513   3,240       4,411        +3.2
+=========================================  =======  ==========  ===========  ===========
+
+Slice 4's L array has one write and two reads with the pipeline, and its
+W_R and W_C arrays two writes and two reads. The held tiles add a write port
+to each:
+
+=============================  ==============  ===================  =====================
+Area (um2)                     Pipeline        Direct copy, second  Direct copy, port on
+                                               port on every tile   held places only
+=============================  ==============  ===================  =====================
+copy pipeline                  99,528          0                    0
+hold registers                 0               16,509               16,509
+L array (18 banks)             0               69,382               6,332
+W_R and W_C arrays (36 banks)  0               52,278               4,567
+ownership, second arrival      0               1,046                1,046
+total                          99,528          139,215              28,454
+=============================  ==============  ===================  =====================
+
+The array rows are the bank parts' differences (w2r2 - w1r2 and w3r2 - w2r2,
+times the banks) and, for the confined port, the difference of the held
+parts at three addresses for each of the 9 banks that take held tiles, so
+they are upper bounds there. A port on every tile costs more than the
+pipeline it replaces, mostly because the L array then needs a write
+multiplexer on every tile. Confined to the held places it costs under a
+third as much, and that is what we built. It saves 71,074 um2 and 241,159
+flip-flops (280,104 less 38,945).
+
+Every part meets 480 MHz by the layout estimate. The parts do not time the
+direct path itself, from slice 3's read register over the wires between the
+two slices to slice 4's tile inputs. Before, the first copy register took
+that path with no logic after the wires, and now the array's write
+multiplexer follows them within the same tick. Only a placed window would
+show that path.
 
 Hard plane
 ----------
@@ -204,13 +280,16 @@ Slice      Write sources                    Per     Per bank    Per tile  Reads
 1          ingress L (clears W_R), R1 W_R   2       1           1         1
 2, 3       copy, R_(s-1) W_R, R_s W_R,      4       3           2         2
            C_(s-1) W_C
-4          copy, R3 W_R, C3 W_C             3       2           2         2
+4          copy, held tiles, R3 W_R,        4       3           2         2
+           C3 W_C
 hard       R4 copy, C3 update, R4, C4, R5   6       3           2         4
            and C5 flips
 =========  ===============================  ======  ==========  ========  =====
 
 Two writes to one soft tile in one tick are always the copy and a W_R
-write with delta = e_s. Two writes to one plane tile are the R4 copy and a
+write with delta = e_s (1 in slice 4). The three writes to one buffer of a
+slice-4 bank are the copy, a held tile and an R3 W_R write, all of one
+block. Two writes to one plane tile are the R4 copy and a
 C3 update, or a C3 update and an R4 correction. The reads are C_s and R_s
 in a soft slice, R4 and the C3 update read in slice 4, and C4, R5, C5 and
 the egress in the hard plane. Every storage array checks its limits with
@@ -230,17 +309,19 @@ slices 2 and 3             2 x 2 x 18   3,359,232
 slice 4                    2 x 18       1,679,616
 hard plane                 5 x 2        466,560
 storage total              142          6,625,152
-copy pipelines             (6 stages)   746,496
+copy pipelines             (2 x 6       466,560
+                           stages)
+hold registers of slice 4               38,880
 read and side registers                 269,568
 resident bits and tags                  21,060
-total                                   7,662,276
+total                                   7,421,220
 =========================  ===========  ====================
 
 The architecture's estimate is 6.44 Mb (seven soft blocks and six planes).
 The storage itself is 3% over it. The copy pipelines come from e_s: each
-tick of e_s above 2 costs 47 Kb at each soft boundary (31 Kb at the first,
-whose W_C is zero). A third buffer per slice instead would cost 840 Kb per
-slice.
+tick of e_s above 2 costs 31 Kb at the first boundary, whose W_C is zero,
+and 47 Kb at the second. A third buffer per slice instead would cost 840 Kb
+per slice.
 
 Synthesis
 ~~~~~~~~~
@@ -257,16 +338,19 @@ Part                 Count   Cells    Flip-flops  Clock   Slack,       Slack,
                                                   gates   estimate     ideal clock
                                                           (ps)         (ps)
 ===================  ======  =======  ==========  ======  ===========  ===========
-copy, e_s = 7        3       607,440  280,104     0       +140.1       +222.7
+copy, e_s = 7        2       607,440  280,104     0       +140.1       +222.7
+hold, slice 4        1       101,327  38,945      2,435   +10.7        +302.0
 owner, slice 1       1       15,759   3,240       648     +3.9         +109.1
 owner, slices 2, 3   2       22,488   3,240       648     +0.1         +112.6
-owner, slice 4       1       20,610   3,240       648     +0.9         +99.8
+owner, slice 4       1       31,513   3,240       648     +3.2         +88.7
 owner, hard plane    1       68,008   8,100       1,620   +24.6        +35.1
 bank, 1 wr 1 rd      18      168,540  84,562      3,456   -113.7       -120.3
 bank, 2 wr 1 rd      18      141,563  55,296      3,456   +8.0         -11.7
-bank, 1 wr 2 rd      54      110,622  55,296      3,456   +8.4         -39.2
+bank, 1 wr 2 rd      36      61,865   31,104      1,944   +2.1         +134.5
 bank, 3 wr 1 rd      36      143,256  55,296      3,456   +0.6         -47.1
-bank, 2 wr 2 rd      72      167,403  55,296      3,456   +0.3         -108.6
+bank, 2 wr 2 rd      36      93,851   31,104      1,944   +19.2        -102.0
+bank, 1+1 wr 2 rd    18      67,575   31,104      1,944   +3.8         +97.9
+bank, 2+1 wr 2 rd    36      93,458   31,104      1,944   +8.1         -32.5
 bank, plane ch       18      38,341   23,040      1,440   +2.0         +111.5
 bank, plane d        18      842,768  212,064     13,257  -407.9       -462.9
 slice 1, no arrays   1       840,625  55,335      36      +60.7        +3.6
@@ -288,37 +372,42 @@ part is timed from its address ports to its data ports with the boundary
 budgets, so it leaves out the address arithmetic in front of the array and
 the rotation behind it, which only a whole slice would time.
 
-The store indexes one flat array by (buffer x 18 + bank) x 18 + address.
-An address of 18 to 31 from bank j therefore reaches the tiles of bank
-j + 1, and synthesis builds each bank's decoders and read multiplexers over
-64 words (160 in the hard plane) instead of 36 (90). The bank parts keep
-those words, which is why they show 55,296 flip-flops where a bank holds
-31,104. The part with one write and one read kept 98 words. In a trial
-run on a copy of the store with the array indexed as [buffer][bank][address],
-which the RTL does not have yet, the same 3-write bank came to 79,637 cells,
+In the banks with 1+1 and 2+1 writes, the last write port reaches only the
+places of slice 4 that take held tiles (three addresses of the bank).
+
+The bank rows with one read and the plane's were run when the store
+indexed one flat array by (buffer x 18 + bank) x 18 + address. An address
+of 18 to 31 from bank j then reached the tiles of bank j + 1, and synthesis
+built each bank's decoders and read multiplexers over 64 words (160 in the
+hard plane) instead of 36 (90). Those parts kept the extra words, which is
+why they show 55,296 flip-flops where a bank holds 31,104. The part with
+one write and one read kept 98 words. The store now indexes its array as
+[buffer][bank][address], and the rows with two reads were run on it. In a
+trial run on the new store, the 3-write 1-read bank came to 79,637 cells,
 31,104 flip-flops and 1,944 clock gates, against 143,256 cells.
 
 Taken together, the synthesized parts and the parameters give the window
-7,652,667 flip-flops against the architecture's 6.44 Mb, 19% over it:
+7,411,508 flip-flops against the architecture's 6.44 Mb, 15% over it:
 
 =========================================  ==========  ==============
 Group                                      Flip-flops  Source
 =========================================  ==========  ==============
 tile arrays                                6,625,152   parameters
 slice 1 without its arrays                 55,335      synthesis
-copy pipelines                             747,000     synthesis
+copy pipelines                             466,896     synthesis
+hold registers of slice 4                  38,945      synthesis
 ownership tables of slices 2 to 4, plane   17,820      synthesis
 read and side registers of slices 2 to 4,  207,360     parameters
 plane
-total                                      7,652,667
+total                                      7,411,508
 =========================================  ==========  ==============
 
-The copy pipelines are 280,104 each at boundaries 2 and 3 and 186,792 at
-the first, where slice 1 sends W_C as zero. The tile arrays come from the
-parameters because the bank parts carry the extra words above, and the
+The copy pipelines are 186,792 at the first boundary, where slice 1 sends
+W_C as zero, and 280,104 at the second. The tile arrays come from the
+parameters because some bank parts carry the extra words above, and the
 read registers of the other slices because no other slice finished. The
-copy pipelines are 62% of the excess over 6.44 Mb, and the arrays
-themselves 15%.
+copy pipelines are 48% of the excess over 6.44 Mb, and the arrays
+themselves 19%.
 
 Ports
 -----
@@ -355,8 +444,9 @@ Port               Dir  Type                         Meaning
 cyb_window_soft (slices 2 and 3) and cyb_window_last (slice 4)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Both take the parameter ``COPY_TICKS``, which is e_s of the boundary they
-receive from.
+The soft slice takes the parameter ``COPY_TICKS``, which is e_s of the
+boundary it receives from. The last slice has no copy pipeline and no
+parameter.
 
 =====================  ===  ===========================  ================================================
 Port                   Dir  Type                         Meaning
@@ -440,10 +530,16 @@ dropped at random, two aborted slots and a chain break. A model of the
 in-place rule, written from the interface specification, gives the value
 of every stage read and every egress row. Over 60 blocks it compares about
 30 million positions per run, with every ownership, merge and budget
-assertion on. It passes on four seeds (one of them without aborts) at the
-current constants. Because the window's designer wrote both the model and
-the RTL, this is a designer's check and not the independent one of the
-harness. The testbench is not yet part of ``make test``.
+assertion on. It passed on four seeds (one of them without aborts) before
+slice 4 took the copy directly, and has not been run since. Because the
+window's designer wrote both the model and the RTL, this is a designer's
+check and not the independent one of the harness. The testbench is not yet
+part of ``make test``.
+
+The direct copy into slice 4 is checked by the ``window_slice4`` proof and
+its simulation twins, which also count the ticks in which held tiles land,
+and by the top-level tests, which compare every output bit with the
+reference model.
 
 A top-level bring-up run with placeholder soft stages (latency-correct,
 writing W = 0) and both hard stages disabled over APB checks that every
