@@ -34,7 +34,7 @@ HARNESS_TESTS := \
 	top_full_rate top_full_min top_full_max top_full_hard_off top_full_bypass \
 	top_random_gaps top_random_init top_tp_every_block top_tp_step \
 	top_llr_zero top_llr_saturated top_miscorrect5 \
-	top_reset_mid_window top_rst_first_cycle top_resync_flags_irq \
+	top_reset_mid_window top_reset_phases_gaps top_rst_first_cycle top_resync_flags_irq \
 	top_bypass_toggle top_hard_toggle top_anchor_toggle \
 	top_sync_misplaced top_sync_missing top_sync_back_to_back top_stray_start_gaps \
 	top_commit_bs_cycle top_commit_twice top_commit_random \

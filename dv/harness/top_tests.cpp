@@ -1345,6 +1345,32 @@ void test_registers(const TestRun& run) {
   bench->run_until([&] { return bench->apb().idle(); }, 200, "back-to-back reads");
 }
 
+// datapath reset at each of the 18 phases of a slot, some of them with tiles in slice 4's hold
+// registers
+void reset_phase_test(const TestRun& run, double gaps) {
+  for (int phase = 0; phase < 18; phase++) {
+    BenchOptions options;
+    options.seed = run.seed + phase;
+    auto bench = make_bench(run, options);
+    set_profile_now(*bench, default_profile(run));
+    if (gaps > 0.0) bench->source().set_gaps(gaps, 4);
+    bench->send_new(12);
+    bench->run_until([&] { return bench->taken_cycles() >= uint64_t(7 * 18 + phase); }, 4000,
+                     "traffic");
+    bench->set_rst_n(false);
+    bench->run(2);
+    bench->set_rst_n(true);
+    bench->run_until([&] { return bench->last_out().ready; }, 16, "ready after reset");
+    bench->send_new(6);
+    bench->send_flush();
+    bench->finish();
+    note("phase %d: %zu blocks out", phase, bench->rx().size());
+  }
+}
+
+void test_reset_phases(const TestRun& run) { reset_phase_test(run, 0.0); }
+void test_reset_phases_gaps(const TestRun& run) { reset_phase_test(run, 0.3); }
+
 // test table
 
 const std::vector<TestCase>& test_cases() {
@@ -1362,6 +1388,8 @@ const std::vector<TestCase>& test_cases() {
       {"top_llr_saturated", false, test_llr_saturated},
       {"top_miscorrect5", false, test_miscorrect5},
       {"top_reset_mid_window", false, test_reset_mid_window},
+      {"top_reset_phases", false, test_reset_phases},
+      {"top_reset_phases_gaps", false, test_reset_phases_gaps},
       {"top_rst_first_cycle", false, test_rst_first_cycle},
       {"top_resync_flags_irq", false, test_resync_flags_irq},
       {"top_bypass_toggle", false, test_bypass_toggle},
