@@ -523,18 +523,12 @@ part and tag n - 1 for the column part.
 Verification
 ------------
 
-A window testbench drives the five slices with the pass schedule of the
-package and random write-backs in place of the stages: random W_R and W_C,
-sparse flips whose value is the complement of the bit read, write enables
-dropped at random, two aborted slots and a chain break. A model of the
-in-place rule, written from the interface specification, gives the value
-of every stage read and every egress row. Over 60 blocks it compares about
-30 million positions per run, with every ownership, merge and budget
-assertion on. It passed on four seeds (one of them without aborts) before
-slice 4 took the copy directly, and has not been run since. Because the
-window's designer wrote both the model and the RTL, this is a designer's
-check and not the independent one of the harness. The testbench is not yet
-part of ``make test``.
+The window has no data testbench of its own in the repository. An early
+testbench with a model of the in-place rule was run while the window was
+designed, but it was not kept, so it is not part of ``make test`` and was
+not run after slice 4 took the copy directly. The window's data paths are
+checked by the top-level tests, which compare every output bit with the
+reference model, and its schedule and budgets by the proofs below.
 
 The direct copy into slice 4 is checked by the ``window_slice4`` proof and
 its simulation twins, which also count the ticks in which held tiles land,

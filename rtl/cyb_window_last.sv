@@ -52,6 +52,16 @@ module cyb_window_last
     $error("a stage-3 row write would land on a held tile");
   end
 
+  // A held tile must land before the next forward of its column group, and
+  // the older block's stage-3 column write before the direct copy, which
+  // lands one tick after the read two slots later.
+  if (HOLD_TICKS > SLOT_TICKS) begin : g_hold_within_slot
+    $error("a held tile would be overwritten before it lands");
+  end
+  if (L_SOFT > 2 * SLOT_TICKS) begin : g_column_write_before_copy
+    $error("a stage-3 column write would land after the direct copy");
+  end
+
   function automatic reach_t held_reach();
     reach_t reach;
     for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
