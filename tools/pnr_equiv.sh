@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Proves the routed netlist of one unit equal to its RTL with eqcheck
 #
-#   pnr_equiv.sh UNIT WORK RTL "PARAMS" "FILES" "LIBS"
+#   pnr_equiv.sh UNIT WORK RTL "PARAMS" "FILES" "LIBS" TOP_FILE
 #
 # Only exit 0 of eqcheck passes. eqcheck refuses inputs in its own folder,
 # so they lie in in/ below it.
@@ -13,6 +13,7 @@ rtl=$3
 params=$4
 files=$5
 libs=$6
+top_file=$7
 
 folder=$(realpath -m "$work/equiv")
 rm -rf "$folder"
@@ -38,7 +39,7 @@ done
 for lib in $libs; do
   options+=(--lib "$lib")
 done
-gatesyn ref "${options[@]}" $files "$rtl/$unit.sv"
+gatesyn ref "${options[@]}" $files "$top_file"
 
 # Clocks of the unit. With the tick clock beside clk_i the pulse rule is off,
 # so glitches and crossings between the two go unchecked.

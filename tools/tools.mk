@@ -25,15 +25,16 @@ tool_versions = gatesyn --version; laypnr -version; poppy --version; eqcheck --v
 # Synthesis for layout at the layout size, with the inner stages that guide
 # eqcheck: $(1) unit, $(2) output folder
 pnr_synth_command = gatesyn tools/synth.tcl top=$(1) out=$(2) rtl=$(RTL_DIR) \
+	"top_file=$(PNR_TOP_FILE_$(1))" \
 	"files=$(SYNTH_FILES)" "libs=$(SLOW_LIBS)" "dont_use=$(DONT_USE_CELLS)" \
 	"sdc=$(call synth_constraints,$(1))" "resets=$(call synth_resets,$(1))" \
 	"params=$(PNR_PARAMS_$(1))" "memory_bits=$(SYNTH_MEMORY_BITS_$(1))" threads=$(JOBS) \
+	"gate_cells=$(CLOCK_GATE_CELLS)" clock_gating=$(or $(SYNTH_CLOCK_GATING_$(1)),off) \
 	stages=$(2)/stages
 
 # Layout of one unit by laypnr under the stock OpenROAD-flow-scripts:
 # $(1) unit, $(2) netlist, $(3) work folder. MAKEFLAGS is cleared so that
-# the flow's own make sees none of our variables. The hook pnr_ports.tcl
-# keeps the port clock clk_io of the SDC at the arrival of the trees.
+# the flow's own make sees none of our variables.
 LAYPNR ?= $(shell command -v laypnr)
 layout_command = env MAKEFLAGS= /usr/bin/time -f %e -o $(3)/layout_seconds \
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -41,7 +42,6 @@ layout_command = env MAKEFLAGS= /usr/bin/time -f %e -o $(3)/layout_seconds \
 	PNR_UNIT=$(1) PNR_NETLIST=$(abspath $(2)) PNR_WORK=$(abspath $(3)) \
 	PNR_UTILIZATION=$(PNR_UTILIZATION_$(1)) PNR_DENSITY=$(PNR_DENSITY_$(1)) \
 	PNR_DENSE_PINS=$(PNR_DENSE_PINS_$(1)) \
-	POST_FLOORPLAN_TCL=$(abspath tools/pnr_ports.tcl) \
 	OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES)
 
 # Sign-off check of one layout from its reports: $(1) unit, $(2) work folder
@@ -50,7 +50,8 @@ layout_check_command = $(PYTHON) tools/pnr_check.py --unit $(1) --work $(2) \
 
 # Equivalence of the routed netlist and the RTL: $(1) unit, $(2) work folder
 equiv_command = tools/pnr_equiv.sh $(1) $(abspath $(2)) $(abspath $(RTL_DIR)) \
-	"$(PNR_PARAMS_$(1))" "$(abspath $(SYNTH_FILES))" "$(SLOW_LIBS)"
+	"$(PNR_PARAMS_$(1))" "$(abspath $(SYNTH_FILES))" "$(SLOW_LIBS)" \
+	"$(abspath $(or $(PNR_TOP_FILE_$(1)),$(RTL_DIR)/$(1).sv))"
 
 # Four-state simulation of a gate netlist, from X and with the cells'
 # timing paths and checks off: $(1) file list, $(2) top, $(3) seed
