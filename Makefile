@@ -264,7 +264,8 @@ $(eval $(call outside_ci,formal,FORMAL_RUNS))
 # one layout at a time. Units past 40,000 cells are laid out at a reduced
 # size (PNR_PARAMS_<unit>), and the README lists those sizes.
 
-PNR_UNITS := cyb_ctrl cyb_desc_ring cyb_bch_lane cyb_egress cyb_select_codeword
+PNR_UNITS := cyb_ctrl cyb_desc_ring cyb_bch_lane cyb_egress cyb_select_codeword \
+	cyb_window_store_bank cyb_ingress
 PNR_DIR := $(FLOW_DIR)/pnr
 PNR_CONFIG := syn/pnr/config.mk
 PNR_CORES ?= 4
@@ -277,12 +278,25 @@ EQUIV_TIMEOUT ?= 3600
 # timing of that tree rests on make synth.
 PNR_PARAMS_cyb_select_codeword := LANES=2
 
+# The window store is laid out as one bank of a soft array with one write
+# and one read port, and with one block buffer in place of two (15,552 of
+# its 31,104 flip-flops). It keeps the per-tile clock gates of make synth.
+PNR_TOP_FILE_cyb_window_store_bank := syn/parts/cyb_window_store_bank.sv
+PNR_PARAMS_cyb_window_store_bank := $(call window_bank_params,1,864,1,1,0)
+SYNTH_MEMORY_BITS_cyb_window_store_bank := 1048576
+SYNTH_CLOCK_GATING_cyb_window_store_bank := on
+
 # The egress and the selector slice are bound by their pins (7,539 and
 # 5,351), so their dies are sparser than the default of 50%.
 PNR_UTILIZATION_cyb_egress := 30
 PNR_DENSE_PINS_cyb_egress := 1
 PNR_UTILIZATION_cyb_select_codeword := 30
 PNR_DENSE_PINS_cyb_select_codeword := 1
+
+# The ingress registers 15,552 LLR bits in and 15,552 out, and its die is
+# set by those pins alone, at some 5% cell area.
+PNR_UTILIZATION_cyb_ingress := 4
+PNR_DENSE_PINS_cyb_ingress := 1
 
 # Each unit's checks form a group of their own, so make pnr-<unit> stands
 # alone and make pnr sums them all.
@@ -292,10 +306,20 @@ pnr:
 	@$(MAKE) --no-print-directory pnr-table
 	@$(RUN_CHECK) --sum $(addprefix pnr-,$(PNR_UNITS)) pnr-netlist
 
+# One row per unit. A unit without a sign-off row failed before the check
+# could read its reports, and the equivalence column is the proof's verdict.
 pnr-table:
-	@printf 'unit\tsize\tcells\tsetup_wns_wc\tsetup_tns_wc\thold_wns_wc\thold_tns_wc\tsetup_wns_bc\tsetup_tns_bc\thold_wns_bc\thold_tns_bc\tdrc\tunrouted\tseconds\n' \
-	  >$(PNR_DIR)/summary.tsv
-	@cat $(foreach u,$(PNR_UNITS),$(wildcard $(PNR_DIR)/$(u)/row.tsv)) /dev/null >>$(PNR_DIR)/summary.tsv
+	@mkdir -p $(PNR_DIR)
+	@{ printf 'unit\tsize\tcells\tsetup_wns_wc\tsetup_tns_wc\thold_wns_wc\thold_tns_wc\tsetup_wns_bc\tsetup_tns_bc\thold_wns_bc\thold_tns_bc\tdrc\tunrouted\tseconds\tequivalence\n'; \
+	  for unit in $(PNR_UNITS); do \
+	    case $$(cat $(CHECK_DIR)/pnr-$$unit/equiv-$$unit.result 2>/dev/null) in \
+	      PASS) equiv=proved ;; FAIL) equiv=failed ;; *) equiv=not_run ;; esac; \
+	    if [ -f $(PNR_DIR)/$$unit/row.tsv ]; then \
+	      printf '%s\t%s\n' "$$(cat $(PNR_DIR)/$$unit/row.tsv)" $$equiv; \
+	    else \
+	      printf '%s\tno_signoff_row\t\t\t\t\t\t\t\t\t\t\t\t\t%s\n' $$unit $$equiv; \
+	    fi; \
+	  done; } >$(PNR_DIR)/summary.tsv
 	@column -t -s $$'\t' $(PNR_DIR)/summary.tsv
 
 define pnr_unit

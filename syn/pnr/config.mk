@@ -33,6 +33,11 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 export GDS_ALLOW_EMPTY = fake.*
 
+# Hold repair works on estimated wires, and the routed extraction takes a
+# few ps off some port paths (2.5 ps at most on the egress), so we ask for
+# 10 ps in hand.
+export HOLD_SLACK_MARGIN = 10
+
 # Resets are timed from placement on.
 export PRE_CTS_TCL = $(PNR_CONFIG_DIR)/time_resets.tcl
 

@@ -23,17 +23,24 @@ set_clock_uncertainty -hold 10 [all_clocks]
 # delay is the fastest clock-to-output of a flop with no wire, and the
 # minimum output delay is minus the hold time of the receiving flop.
 #
-# The delays refer to a virtual clock of the same period. The flow gives it
-# the arrival of the built trees at our registers as source latency, so a
-# port is timed against a neighbour whose tree is like ours. Against the
-# ideal edge of clk, every input would miss hold by the whole tree latency.
-create_clock -name clk_io -period $clock_period
+# The delays count from the arrival of clk at the clock pin of one of our
+# own registers (the first by name), at each corner and for setup and hold
+# alike, so a port is timed against a neighbour whose tree is like ours.
+# Before the tree is built that arrival is the ideal edge. A virtual clock
+# with the tree's latency as source latency would carry one value across
+# both corners, and then every input misses hold at WC by the gap between
+# the WC and BC trees.
 set data_inputs [all_inputs -no_clocks]
+set reference_pins [lsort [lmap pin [all_registers -clock clk -clock_pins] {get_full_name $pin}]]
+if {[llength $reference_pins] == 0} {
+  error "no register on clk to time the ports from"
+}
+set reference_pin [get_pins [lindex $reference_pins 0]]
 
-set_input_delay -clock clk_io -max 600 $data_inputs
-set_input_delay -clock clk_io -min 20 $data_inputs
-set_output_delay -clock clk_io -max 600 [all_outputs]
-set_output_delay -clock clk_io -min -10 [all_outputs]
+set_input_delay -clock clk -reference_pin $reference_pin -max 600 $data_inputs
+set_input_delay -clock clk -reference_pin $reference_pin -min 20 $data_inputs
+set_output_delay -clock clk -reference_pin $reference_pin -max 600 [all_outputs]
+set_output_delay -clock clk -reference_pin $reference_pin -min -10 [all_outputs]
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
