@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Proves the routed netlist of one unit equal to its RTL with eqcheck
 #
-#   pnr_equiv.sh UNIT WORK RTL "PARAMS" "FILES" "LIBS" TOP_FILE
+#   pnr_equiv.sh UNIT WORK RTL "PARAMS" "FILES" "LIBS" TOP_FILE SECONDS THREADS
 #
 # Only exit 0 of eqcheck passes. eqcheck refuses inputs in its own folder,
 # so they lie in in/ below it.
@@ -14,6 +14,8 @@ params=$4
 files=$5
 libs=$6
 top_file=$7
+seconds=$8
+threads=$9
 
 folder=$(realpath -m "$work/equiv")
 rm -rf "$folder"
@@ -50,6 +52,10 @@ if grep -qw clk_tick_i in/net.v; then
   extra="control_rule: off"
 fi
 
+# Keys that the synthesis hints ask for, such as clock_gates: as_enables
+# where clock gates stand for register enables
+needed=$(sed -n 's/^# the job needs //p' in/stages/hints.lec)
+
 liberty=$(printf "'%s', " $libs)
 cat >job.yaml <<JOB
 input_paths:
@@ -65,8 +71,10 @@ clock: [$clocks]
 hints: ['in/stages']
 report_json: report.json
 log_file: eqcheck.log
-budget_wall_s: 3000
+budget_wall_s: $seconds
+threads: $threads
 $extra
+$needed
 JOB
 
 status=0

@@ -80,9 +80,13 @@ foreach constraints $sdc {
   read_sdc $constraints
 }
 
-# The inner stages guide eqcheck through a proof of the netlist.
+# The inner stages guide eqcheck through a proof of the netlist. With clock
+# gating, write_hints adds the job keys that the gates need to hints.lec.
 if {$stages ne {}} {
   synthesize -stages $stages
+  if {$clock_gating eq "on"} {
+    write_hints $stages
+  }
 } else {
   synthesize
 }

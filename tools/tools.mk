@@ -51,7 +51,8 @@ layout_check_command = $(PYTHON) tools/pnr_check.py --unit $(1) --work $(2) \
 # Equivalence of the routed netlist and the RTL: $(1) unit, $(2) work folder
 equiv_command = tools/pnr_equiv.sh $(1) $(abspath $(2)) $(abspath $(RTL_DIR)) \
 	"$(PNR_PARAMS_$(1))" "$(abspath $(SYNTH_FILES))" "$(SLOW_LIBS)" \
-	"$(abspath $(or $(PNR_TOP_FILE_$(1)),$(RTL_DIR)/$(1).sv))"
+	"$(abspath $(or $(PNR_TOP_FILE_$(1)),$(RTL_DIR)/$(1).sv))" \
+	$(call equiv_seconds,$(1)) $(EQUIV_THREADS)
 
 # Four-state simulation of a gate netlist, from X and with the cells'
 # timing paths and checks off: $(1) file list, $(2) top, $(3) seed
