@@ -263,6 +263,18 @@ $(eval $(call outside_ci,formal,FORMAL_RUNS))
 # pnr: each unit synthesized, laid out, checked and proved equal to its RTL,
 # one layout at a time. Units past 40,000 cells are laid out at a reduced
 # size (PNR_PARAMS_<unit>), and the README lists those sizes.
+#
+# Sizes laid out:
+#   cyb_ctrl, cyb_desc_ring, cyb_bch_lane, cyb_egress: whole
+#   cyb_ingress: whole, although it has 65,551 cells, because it is a pin
+#     register with no parameter and the flow takes it in about 11 minutes
+#   cyb_select_codeword: LANES=2 of 93
+#   window store: one bank of a soft array (cyb_window_store_bank), one
+#     write and one read port, NUM_BUFS=1 of 2, WIDTH=864
+#   cyb_hiho: not laid out. Its lanes are cyb_bch_lane, laid out whole, and
+#     its syndrome blocks are plain logic with no register. The rest is a
+#     delay line of 9 x 12 x 432 flip-flops with the guard and flip mask,
+#     far past 40,000 cells, with no parameter that shrinks it.
 
 PNR_UNITS := cyb_ctrl cyb_desc_ring cyb_bch_lane cyb_egress cyb_select_codeword \
 	cyb_window_store_bank cyb_ingress
@@ -271,6 +283,12 @@ PNR_CONFIG := syn/pnr/config.mk
 PNR_CORES ?= 4
 PNR_TIMEOUT ?= 5400
 EQUIV_TIMEOUT ?= 3600
+EQUIV_THREADS ?= 4
+
+# The proof gets its own budget, five minutes short of the check's time-out,
+# so that it ends with its own verdict.
+equiv_timeout = $(or $(EQUIV_TIMEOUT_$(1)),$(EQUIV_TIMEOUT))
+equiv_seconds = $(shell expr $(call equiv_timeout,$(1)) - 300)
 
 # Reduced sizes. The selector slice with two lanes (53,749 cells against
 # 712,325 at 93) keeps its whole part for the 432 positions, but its compare
@@ -332,7 +350,7 @@ pnr-$(1):
 	  $$(call layout_command,$(1),$(PNR_DIR)/$(1)/synth/$(1).v,$(PNR_DIR)/$(1)/layout)
 	@CHECK_KEEP_GOING=1 $(RUN_CHECK) pnr-$(1) signoff-$(1) -- \
 	  $$(call layout_check_command,$(1),$(PNR_DIR)/$(1))
-	@CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(EQUIV_TIMEOUT) pnr-$(1) equiv-$(1) -- \
+	@CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(call equiv_timeout,$(1)) pnr-$(1) equiv-$(1) -- \
 	  $$(call equiv_command,$(1),$(PNR_DIR)/$(1))
 	@$(RUN_CHECK) --sum pnr-$(1)
 endef
