@@ -52,6 +52,17 @@ if grep -qw clk_tick_i in/net.v; then
   extra="control_rule: off"
 fi
 
+# Where the RTL gives x at an output (a read past the end of an array, as
+# in the window bank with one buffer), the netlist may put any value there,
+# so such an x lets any value pass. Elsewhere the netlist has to agree with
+# every value of an x.
+golden_x=free
+while read -r kind name rest; do
+  if [[ $kind == x && -z $rest ]] && grep -Eq "^\s*output\b.*\b${name};" in/ref.v; then
+    golden_x=dont_care
+  fi
+done <in/findings.txt
+
 # Keys that the synthesis hints ask for, such as clock_gates: as_enables
 # where clock gates stand for register enables
 needed=$(sed -n 's/^# the job needs //p' in/stages/hints.lec)
@@ -65,7 +76,7 @@ verilog_design1_top: '$unit'
 verilog_design2_top: '$unit'
 liberty_files: [${liberty%, }]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: [$clocks]
 hints: ['in/stages']
