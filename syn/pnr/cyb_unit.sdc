@@ -29,7 +29,9 @@ set_clock_uncertainty -hold 10 [all_clocks]
 # Before the tree is built that arrival is the ideal edge. A virtual clock
 # with the tree's latency as source latency would carry one value across
 # both corners, and then every input misses hold at WC by the gap between
-# the WC and BC trees.
+# the WC and BC trees. Inputs that tick registers take are timed from clk
+# too. The tick tree sits behind a clock gate at the top and arrives later,
+# which is the harder case for hold at those inputs.
 set data_inputs [all_inputs -no_clocks]
 set reference_pins [lsort [lmap pin [all_registers -clock clk -clock_pins] {get_full_name $pin}]]
 if {[llength $reference_pins] == 0} {
