@@ -290,8 +290,8 @@ EQUIV_THREADS ?= 4
 equiv_timeout = $(or $(EQUIV_TIMEOUT_$(1)),$(EQUIV_TIMEOUT))
 equiv_seconds = $(shell expr $(call equiv_timeout,$(1)) - 300)
 
-# Reduced sizes. The selector slice with two lanes (53,749 cells against
-# 712,325 at 93) keeps its whole part for the 432 positions, but its compare
+# Reduced sizes. The selector slice with two lanes (47,620 cells at
+# synthesis) keeps its whole part for the 432 positions, but its compare
 # tree across lanes is far shallower than at 93 lanes, so the full-size
 # timing of that tree rests on make synth.
 PNR_PARAMS_cyb_select_codeword := LANES=2
