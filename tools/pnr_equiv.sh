@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Proves the routed netlist of one unit equal to its RTL with eqcheck
 #
-#   pnr_equiv.sh UNIT WORK RTL "PARAMS" "FILES" "LIBS"
+#   pnr_equiv.sh UNIT WORK RTL "PARAMS" "FILES" "LIBS" TOP_FILE SECONDS THREADS
 #
 # Only exit 0 of eqcheck passes. eqcheck refuses inputs in its own folder,
 # so they lie in in/ below it.
@@ -13,6 +13,9 @@ rtl=$3
 params=$4
 files=$5
 libs=$6
+top_file=$7
+seconds=$8
+threads=$9
 
 folder=$(realpath -m "$work/equiv")
 rm -rf "$folder"
@@ -38,7 +41,7 @@ done
 for lib in $libs; do
   options+=(--lib "$lib")
 done
-gatesyn ref "${options[@]}" $files "$rtl/$unit.sv"
+gatesyn ref "${options[@]}" $files "$top_file"
 
 # Clocks of the unit. With the tick clock beside clk_i the pulse rule is off,
 # so glitches and crossings between the two go unchecked.
@@ -49,6 +52,21 @@ if grep -qw clk_tick_i in/net.v; then
   extra="control_rule: off"
 fi
 
+# Where the RTL gives x at an output (a read past the end of an array, as
+# in the window bank with one buffer), the netlist may put any value there,
+# so such an x lets any value pass. Elsewhere the netlist has to agree with
+# every value of an x.
+golden_x=free
+while read -r kind name rest; do
+  if [[ $kind == x && -z $rest ]] && grep -Eq "^\s*output\b.*\b${name};" in/ref.v; then
+    golden_x=dont_care
+  fi
+done <in/findings.txt
+
+# Keys that the synthesis hints ask for, such as clock_gates: as_enables
+# where clock gates stand for register enables
+needed=$(sed -n 's/^# the job needs //p' in/stages/hints.lec)
+
 liberty=$(printf "'%s', " $libs)
 cat >job.yaml <<JOB
 input_paths:
@@ -58,14 +76,16 @@ verilog_design1_top: '$unit'
 verilog_design2_top: '$unit'
 liberty_files: [${liberty%, }]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: [$clocks]
 hints: ['in/stages']
 report_json: report.json
 log_file: eqcheck.log
-budget_wall_s: 3000
+budget_wall_s: $seconds
+threads: $threads
 $extra
+$needed
 JOB
 
 status=0
