@@ -35,19 +35,20 @@ module cyb_egress
 
   localparam int unsigned GroupW = $clog2(NUM_GROUPS);
   localparam logic [GroupW-1:0] LastGroup = GroupW'(NUM_GROUPS - 1);
+  localparam int unsigned RowCountW = $clog2(BLK_COLS + 1);
   localparam int unsigned GroupCountW = $clog2(GROUP_ROWS * BLK_COLS + 1);
   localparam int unsigned BlockPositions = BLK_ROWS * BLK_COLS;
 
   typedef logic [GroupW-1:0] group_t;
+  typedef logic [RowCountW-1:0] row_count_t;
   typedef logic [GroupCountW-1:0] group_count_t;
   typedef logic [CORR_W-1:0] corr_t;
 
   // read register, on the tick edge
-  logic                                   read_valid_q;
-  group_t                                 read_group_q;
-  status_t                                read_status_q;
-  logic    [GROUP_ROWS-1:0][BLK_COLS-1:0] read_ch_q;
-  logic    [GROUP_ROWS-1:0][BLK_COLS-1:0] read_d_q;
+  logic                                       read_valid_q;
+  group_t                                     read_group_q;
+  status_t                                    read_status_q;
+  logic    [GROUP_ROWS-1:0][PAYLOAD_COLS-1:0] read_d_q;
 
   always_ff @(posedge clk_tick_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -59,10 +60,32 @@ module cyb_egress
     end
   end
 
+  // Corrected ones (ch 1, d 0) and zeros (ch 0, d 1) are counted per row on
+  // the way into the read register. One sum of 2,592 bits was beyond the
+  // equivalence proof of the layout, and twelve of 216 bits are not.
+  row_count_t [GROUP_ROWS-1:0] row_ones_d;
+  row_count_t [GROUP_ROWS-1:0] row_zeros_d;
+  row_count_t [GROUP_ROWS-1:0] row_ones_q;
+  row_count_t [GROUP_ROWS-1:0] row_zeros_q;
+
+  always_comb begin
+    for (int unsigned row = 0; row < GROUP_ROWS; row++) begin
+      row_ones_d[row]  = '0;
+      row_zeros_d[row] = '0;
+      for (int unsigned col = 0; col < BLK_COLS; col++) begin
+        row_ones_d[row] += row_count_t'(plane_ch_i[row][col] && !plane_d_i[row][col]);
+        row_zeros_d[row] += row_count_t'(!plane_ch_i[row][col] && plane_d_i[row][col]);
+      end
+    end
+  end
+
   always_ff @(posedge clk_tick_i) begin
     read_status_q <= status_i;
-    read_ch_q     <= plane_ch_i;
-    read_d_q      <= plane_d_i;
+    row_ones_q    <= row_ones_d;
+    row_zeros_q   <= row_zeros_d;
+    for (int unsigned row = 0; row < GROUP_ROWS; row++) begin
+      read_d_q[row] <= plane_d_i[row][PAYLOAD_COLS-1:0];
+    end
   end
 
   // The read register holds between ticks, so a row group leaves only in the
@@ -85,7 +108,7 @@ module cyb_egress
   assign first_group = (read_group_q == '0);
   assign last_group  = (read_group_q == LastGroup);
 
-  // corrected ones (ch 1, d 0) and zeros (ch 0, d 1) of the group
+  // group counts
   group_count_t group_ones;
   group_count_t group_zeros;
 
@@ -93,14 +116,8 @@ module cyb_egress
     group_ones  = '0;
     group_zeros = '0;
     for (int unsigned row = 0; row < GROUP_ROWS; row++) begin
-      for (int unsigned col = 0; col < BLK_COLS; col++) begin
-        logic corrected_one;
-        logic corrected_zero;
-        corrected_one  = read_ch_q[row][col] && !read_d_q[row][col];
-        corrected_zero = !read_ch_q[row][col] && read_d_q[row][col];
-        group_ones += group_count_t'(corrected_one);
-        group_zeros += group_count_t'(corrected_zero);
-      end
+      group_ones += group_count_t'(row_ones_q[row]);
+      group_zeros += group_count_t'(row_zeros_q[row]);
     end
   end
 
@@ -144,7 +161,7 @@ module cyb_egress
 
   always_ff @(posedge clk_i) begin
     for (int unsigned row = 0; row < GROUP_ROWS; row++) begin
-      out_data_q[row] <= read_d_q[row][PAYLOAD_COLS-1:0];
+      out_data_q[row] <= read_d_q[row];
     end
     if (leave && last_group) begin
       status_q            <= read_status_q;
