@@ -218,3 +218,78 @@ pairs, no hard stage mid-decode on an aborted pair).
        and ``top_commit_random`` changes EN and bypass with random
        profiles, both bit-exact against the model, which follows the same
        rule
+
+Review of the direct copy into slice 4
+--------------------------------------
+
+Slice 4 now takes each forwarded tile straight from C3's read register one
+tick after the read, in 105 + b, instead of through a copy pipeline of
+e_3 - 1 registers. The 15 tiles with a - b > 12 wait 1 to 5 ticks in hold
+registers (``cyb_window_hold``) and land in 93 + a, when R4 reads row group
+a of the block two slots earlier. Stage-3 row writes with delta of 1 or
+more go to slice 4's storage, and at delta = 1 the row write wins over the
+copy by port order. Slice 4's L array has two write ports and W_R and W_C
+three, the held port reaching only the held places. This saves 241,159
+flip-flops of the window. The change was reviewed by a reviewer who had no
+part in it and read the requirements, the window sections of the
+architecture, ``doc/window.rst`` and the diff.
+
+The reviewer worked freshness, the older block's last use, late writes, the
+port order at delta = 1, the reach of the held port, input gaps and
+datapath resets through tick by tick and found no fault at the current
+constants. Input gaps cannot reach the hold registers, because slice 4 runs
+on the gated tick clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 28 30
+
+   * - #
+     - Finding
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - The path from C3's read register through the rotation, the wires
+       between the slices and slice 4's write multiplexers is in one tick
+       now, and no run times it whole.
+     - Medium
+     - Each half is timed under the unit port budget (600 ps of wire): the
+       slice-3 read side as before, and the write side in the bank parts
+       with two and three write ports (``make synth-<part>``). The whole
+       path waits for a placed window, listed in the README's known issues.
+     - ``make synth`` of the bank parts, layout estimate +2.1 to +19.2 ps
+   * - 2
+     - The slice-4 proof covers the schedule and the write budgets, not the
+       hold registers' data, the port order or the reach gating.
+     - Medium
+     - Stated in ``dv/formal/README.rst``. The data and the port order are
+       checked by the top-level tests, which compare every output bit.
+     - ``make formal`` (``window_slice4``), ``make test``
+   * - 3
+     - No elaboration guard for a hold longer than a slot, or for the
+       stage-3 column write of the older block landing after the direct
+       copy (L_SOFT above 36).
+     - Low
+     - Both guards added to ``cyb_window_last``.
+     - ``make elab``
+   * - 4
+     - No test reset the datapath with a held tile in flight.
+     - Medium
+     - New tests reset the datapath at each of the 18 phases of a slot, with
+       and without input gaps.
+     - ``top_reset_phases``, ``top_reset_phases_gaps``
+   * - 5
+     - No run shows that the tests catch the W_R ports swapped, so that the
+       copy wins over a row write at delta = 1.
+     - Low
+     - Not run. Every block has 15 tiles at delta = 1 and the tests compare
+       every output bit, so a swap is likely caught, but this is not shown.
+     - none
+   * - 6
+     - ``doc/window.rst`` described a window data testbench that is not in
+       the repository.
+     - Low
+     - The document now says the testbench was not kept and what checks the
+       window instead.
+     - none
