@@ -63,7 +63,7 @@ TESTS += $(HARNESS_TESTS)
 
 .PHONY: harness-build harness-build-tp93 harness-test harness-self test-long test-full-size
 .PHONY: $(HARNESS_TESTS) $(HARNESS_LONG_TP4) $(HARNESS_LONG_SOAK) $(HARNESS_FULL_TESTS)
-.PHONY: top_commit_1000_tp93
+.PHONY: top_commit_1000_tp93 top_window_set
 
 # One Verilated build per TP_LANES. Assertions are on and the initial state
 # is random when a test asks for it (two-state, seeded). harness.vlt names the
@@ -104,6 +104,22 @@ harness-build-tp93: $(HARNESS_BUILD)/tp93/Vcyb_sdfec_top
 # and names each test's coverage data.
 $(HARNESS_TESTS): %: $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top
 	@$(HARNESS_COVERAGE_ENV) $< +test=$@ +seed=$(HARNESS_SEED)
+
+# The window's mutants run this set on the reduced-size build, stopping at the
+# first test that fails. A test fails by its own FAIL line or by an assertion;
+# any other exit stops the set without a verdict.
+HARNESS_WINDOW_SET := top_full_rate top_random_gaps top_reset_mid_window top_c3_late_update \
+	top_finding1_stage5_on top_hard_toggle top_flush_encoded
+
+top_window_set: $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top
+	@for name in $(HARNESS_WINDOW_SET); do \
+	  $< +test=$$name +seed=$(HARNESS_SEED) >$(<D)/$@.log 2>&1; status=$$?; cat $(<D)/$@.log; \
+	  if [[ $$status -ne 0 ]]; then \
+	    if grep -qE "^FAIL $$name$$|Assertion failed" $(<D)/$@.log; then echo "FAIL $@"; \
+	    else echo "$@: $$name ended with status $$status"; fi; \
+	    exit 1; \
+	  fi; \
+	done; echo "PASS $@"
 
 top_commit_1000 top_counters_long: %: $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top
 	@$< +test=$@ +seed=$(HARNESS_SEED)
