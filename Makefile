@@ -318,14 +318,25 @@ include dv/netlist/netlist.mk
 
 # mutants: each drawn fault that names its test, applied to a copy of the RTL.
 # Two run at a time with one compile job each, to stay within the shared
-# machine's budget. A mutant passes only when its test reports FAIL.
+# machine's budget. A mutant passes only when its test reports FAIL. Each
+# test first runs on an unchanged copy, which must pass; that build also
+# fills the compiler cache that the mutants' builds share.
 MUTANTS := dv/mutants/mutants.py
 MUTANT_IDS = $(shell $(PYTHON) $(MUTANTS) list)
+MUTANT_TESTS = $(shell $(PYTHON) $(MUTANTS) tests)
 MUTANT_RUNS ?= 2
 MUTANT_JOBS ?= 1
 
 mutants:
-	$(call run_group,mutants,$(addprefix mutant-,$(MUTANT_IDS)),$(MUTANT_RUNS))
+	@rm -rf $(CHECK_DIR)/mutants
+	-@CHECK_KEEP_GOING=1 $(MAKE) --no-print-directory -k -j$(MUTANT_RUNS) -O \
+	  $(addprefix mutant-clean-,$(MUTANT_TESTS))
+	-@CHECK_KEEP_GOING=1 $(MAKE) --no-print-directory -k -j$(MUTANT_RUNS) -O \
+	  $(addprefix mutant-,$(MUTANT_IDS))
+	@$(RUN_CHECK) --sum mutants
+
+mutant-clean-%:
+	@$(RUN_CHECK) mutants $@ -- env MUTANT_JOBS=$(MUTANT_JOBS) $(PYTHON) $(MUTANTS) clean $*
 
 mutant-%:
 	@$(RUN_CHECK) mutants $@ -- env MUTANT_JOBS=$(MUTANT_JOBS) $(PYTHON) $(MUTANTS) run $*

@@ -3,6 +3,8 @@
 
   mutants.py draw UNIT... [--control N --data N] [--test NAME]   add a unit's share
   mutants.py list                                               ids that CI runs
+  mutants.py tests                                              tests that they use
+  mutants.py clean TEST                                         run a test on an unchanged copy
   mutants.py run ID [--update]                                  apply one row to a copy, run its test
   mutants.py waive ID REASON                                    waive a survivor, at most two
 
@@ -29,6 +31,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 SEED = 20261220
+CCACHE = "ccache"
 
 HEADER = [
     "# Deliberate test bugs for mutation testing. Each row is one fault that is applied",
@@ -52,7 +55,8 @@ SHARES = {
     "egress": (1, 2),
 }
 
-# Files of each unit. The ring and the pass sequencer count with the ingress.
+# Files of each unit. The ring and the pass sequencer count with the ingress,
+# and the soft stage's wrapper, which gates the write-back, with the selector.
 UNIT_FILES = {
     "ingress": ["cyb_ingress.sv", "cyb_sched.sv", "cyb_desc_ring.sv"],
     "window": [
@@ -64,7 +68,7 @@ UNIT_FILES = {
         "cyb_window_hard.sv",
         "cyb_window_last.sv",
     ],
-    "lrp": ["cyb_lrp.sv", "cyb_lrp_sort.sv", "cyb_synd432.sv"],
+    "lrp": ["cyb_lrp.sv", "cyb_lrp_codeword.sv", "cyb_lrp_sort.sv", "cyb_synd432.sv"],
     "bch": ["cyb_bch.sv", "cyb_bch_lane.sv"],
     "select": [
         "cyb_select.sv",
@@ -72,6 +76,7 @@ UNIT_FILES = {
         "cyb_select_lane.sv",
         "cyb_select_extrinsic.sv",
         "cyb_locator_rom.sv",
+        "cyb_soft_stage.sv",
     ],
     "hiho": ["cyb_hiho.sv"],
     "ctrl": ["cyb_ctrl.sv"],
@@ -88,6 +93,21 @@ FILE_TESTS = {
     "cyb_bch.sv": "bch_array",
     "cyb_ctrl.sv": "ctrl_unit_tp4",
     "cyb_hiho.sv": "hiho_mixed",
+    "cyb_lrp.sv": "soft_lanes4",
+    "cyb_lrp_codeword.sv": "soft_lanes4",
+    "cyb_lrp_sort.sv": "soft_lanes4",
+    "cyb_synd432.sv": "soft_lanes4",
+    "cyb_select.sv": "soft_lanes4",
+    "cyb_select_codeword.sv": "soft_lanes4",
+    "cyb_locator_rom.sv": "soft_lanes4",
+    "cyb_soft_stage.sv": "soft_lanes4",
+    "cyb_window_owner.sv": "top_window_set",
+    "cyb_window_store.sv": "top_window_set",
+    "cyb_window_copy.sv": "top_window_set",
+    "cyb_window_entry.sv": "top_window_set",
+    "cyb_window_soft.sv": "top_window_set",
+    "cyb_window_hard.sv": "top_window_set",
+    "cyb_window_last.sv": "top_window_set",
 }
 
 # A line is control logic when it decides, enables or counts
@@ -381,6 +401,28 @@ def list_ids(_args):
             print(row["id"])
 
 
+def list_tests(_args):
+    if not TABLE.exists():
+        sys.exit("no mutants drawn yet")
+    rows = [row for row in read_table() if row["test"] and row["status"] not in NOT_RUN]
+    for test in sorted({row["test"] for row in rows}):
+        print(test)
+
+
+def clean(args):
+    """Runs a mutants' test on an unchanged copy. It must pass, or its kills
+    mean nothing, and it fills the compiler cache for the mutants after it."""
+    if not shutil.which(CCACHE):
+        sys.exit(f"{CCACHE} is missing; without it the mutant builds do not fit CI's time")
+    work = WORK / f"clean-{args.test}"
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    (work / "build").mkdir()
+    verdict = run_test(work, {"test": args.test}, args.timeout)
+    print(f"{args.test} on the unchanged design: " + ("passed" if verdict == "survived" else verdict))
+    sys.exit(0 if verdict == "survived" else 1)
+
+
 def locate(lines, row):
     """Index of the row's line in the copy, following it if the file moved."""
     number = int(row["line"]) - 1
@@ -405,14 +447,33 @@ def builds(work, row):
 
 
 def run_test(work, row, timeout):
-    # The test builds below the copy and reads only the copy.
+    # The test runs in the copy's folder, where everything but rtl/ and build/
+    # links back to the project, so it builds below the copy and reads only
+    # the copy.
+    for entry in ROOT.iterdir():
+        if entry.name not in ("rtl", "build", ".git") and not (work / entry.name).exists():
+            (work / entry.name).symlink_to(entry)
+    jobs = os.environ.get("MUTANT_JOBS", "1")
     command = [
-        "make", "-C", str(ROOT), "--no-print-directory", row["test"],
-        f"RTL_DIR={work / 'rtl'}", f"BUILD_DIR={work / 'build'}", f"JOBS={os.environ.get('MUTANT_JOBS', '1')}",
+        "make", "-C", str(work), "--no-print-directory", row["test"], "RTL_DIR=rtl", "BUILD_DIR=build",
+        f"JOBS={jobs}", f"HARNESS_JOBS={jobs}", f"MODEL_CXX={CCACHE} g++",
     ]
     environment = dict(os.environ)
-    for name in ("MAKEFLAGS", "MAKELEVEL", "MFLAGS", "CHECK_KEEP_GOING"):
+    for name in ("MAKEFLAGS", "MAKELEVEL", "MFLAGS", "CHECK_KEEP_GOING", "CHECK_DIR"):
         environment.pop(name, None)
+
+    # Every mutant of a unit builds the same testbench, and the simulator
+    # writes the same C++ for the code that the fault leaves alone, as long as
+    # the paths it was given are the same. That is why every copy builds under
+    # the same relative paths, and a shared compiler cache takes the objects
+    # of unchanged code from the build before.
+    environment.update(
+        OBJCACHE=CCACHE,
+        CCACHE_DIR=str(WORK / "ccache"),
+        CCACHE_BASEDIR=str(WORK),
+        CCACHE_NOHASHDIR="1",
+        CCACHE_MAXSIZE="20G",
+    )
     process = subprocess.Popen(
         command,
         stdout=subprocess.PIPE,
@@ -444,6 +505,8 @@ def run(args):
         sys.exit(f"no mutant {args.id}")
     if not row["test"]:
         sys.exit(f"mutant {args.id} names no test")
+    if not shutil.which(CCACHE):
+        sys.exit(f"{CCACHE} is missing; without it the mutant builds do not fit CI's time")
 
     # Modified copy of rtl/
     work = WORK / args.id
@@ -508,6 +571,12 @@ def main():
     draw_parser.set_defaults(handler=draw)
     list_parser = commands.add_parser("list")
     list_parser.set_defaults(handler=list_ids)
+    tests_parser = commands.add_parser("tests")
+    tests_parser.set_defaults(handler=list_tests)
+    clean_parser = commands.add_parser("clean")
+    clean_parser.add_argument("test")
+    clean_parser.add_argument("--timeout", type=int, default=1800)
+    clean_parser.set_defaults(handler=clean)
     run_parser = commands.add_parser("run")
     run_parser.add_argument("id")
     run_parser.add_argument("--update", action="store_true")
