@@ -26,12 +26,18 @@ import signal
 import subprocess
 import sys
 import tempfile
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 SEED = 20261220
 CCACHE = "ccache"
+
+# Tests that build the top, and the target that builds it. On a shared
+# machine, MUTANT_TOP_LOCK names a lock file, and the top's build then waits
+# for it, so that only one large build runs at a time.
+TOP_BUILDS = {"top_window_set": "harness-build"}
 
 HEADER = [
     "# Deliberate test bugs for mutation testing. Each row is one fault that is applied",
@@ -418,8 +424,10 @@ def clean(args):
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", work / "rtl")
     (work / "build").mkdir()
+    start = time.monotonic()
     verdict = run_test(work, {"test": args.test}, args.timeout)
-    print(f"{args.test} on the unchanged design: " + ("passed" if verdict == "survived" else verdict))
+    seconds = round(time.monotonic() - start)
+    print(f"{args.test} on the unchanged design: " + ("passed" if verdict == "survived" else verdict) + f" in {seconds} s")
     sys.exit(0 if verdict == "survived" else 1)
 
 
@@ -474,21 +482,33 @@ def run_test(work, row, timeout):
         CCACHE_NOHASHDIR="1",
         CCACHE_MAXSIZE="20G",
     )
-    process = subprocess.Popen(
-        command,
-        stdout=subprocess.PIPE,
-        stderr=subprocess.STDOUT,
-        text=True,
-        env=environment,
-        start_new_session=True,
-    )
-    try:
-        output, _ = process.communicate(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        output, _ = process.communicate()
-        (work / "test.log").write_text(output)
-        return "no-kill-timeout"
+    # top build under the lock, then the test, within one time limit
+    steps = [command]
+    lock = os.environ.get("MUTANT_TOP_LOCK")
+    if lock and row["test"] in TOP_BUILDS:
+        build = command[:4] + [TOP_BUILDS[row["test"]]] + command[5:]
+        steps = [["flock", lock, *build], command]
+    deadline = time.monotonic() + timeout
+    output = ""
+    for step in steps:
+        process = subprocess.Popen(
+            step,
+            stdout=subprocess.PIPE,
+            stderr=subprocess.STDOUT,
+            text=True,
+            env=environment,
+            start_new_session=True,
+        )
+        try:
+            text, _ = process.communicate(timeout=max(deadline - time.monotonic(), 1))
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            text, _ = process.communicate()
+            (work / "test.log").write_text(output + text)
+            return "no-kill-timeout"
+        output += text
+        if process.returncode != 0:
+            break
     (work / "test.log").write_text(output)
     reported = set(output.splitlines())
     if f"FAIL {row['test']}" in reported:
@@ -509,6 +529,7 @@ def run(args):
         sys.exit(f"{CCACHE} is missing; without it the mutant builds do not fit CI's time")
 
     # Modified copy of rtl/
+    start = time.monotonic()
     work = WORK / args.id
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", work / "rtl")
@@ -525,7 +546,8 @@ def run(args):
         target.write_text("".join(lines))
         verdict = run_test(work, row, args.timeout) if builds(work, row) else "no-build"
 
-    print(f"mutant {row['id']} ({row['unit']}, {row['file']}:{row['line']}, {row['operator']}): {verdict}")
+    seconds = round(time.monotonic() - start)
+    print(f"mutant {row['id']} ({row['unit']}, {row['file']}:{row['line']}, {row['operator']}): {verdict} in {seconds} s")
     if args.update:
         # Two runs may finish together, so the table is re-read under a lock.
         WORK.mkdir(parents=True, exist_ok=True)
