@@ -22,11 +22,13 @@ COV_BINDS_TOP := $(call cov_binds,cyb_sdfec cyb_ctrl cyb_ingress cyb_soft_stage 
 # 4, which gets the counters and the cover points here, and each test writes
 # its data where the coverage group looks for it. A mutant run builds from a
 # modified copy of the RTL and needs no counters, so only the shipped RTL is
-# instrumented.
+# instrumented. The mutant runner names its copy rtl/ as well and turns the
+# counters off with COVERAGE_TOP=off.
 
 COV_TOP := $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top
+COVERAGE_TOP ?= $(if $(filter rtl,$(RTL_DIR)),on,off)
 
-ifeq ($(RTL_DIR),rtl)
+ifeq ($(COVERAGE_TOP),on)
 HARNESS_COVERAGE_FLAGS_tp4 = $(COV_FLAGS) $(COV_BINDS_TOP)
 HARNESS_COVERAGE_ENV = mkdir -p $(COV_DATA) && rm -f $(COV_DATA)/cov_$@.*.dat && \
 	CYB_COVERAGE_PREFIX=$(abspath $(COV_DATA))/cov_$@

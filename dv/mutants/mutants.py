@@ -464,7 +464,7 @@ def run_test(work, row, timeout):
     jobs = os.environ.get("MUTANT_JOBS", "1")
     command = [
         "make", "-C", str(work), "--no-print-directory", row["test"], "RTL_DIR=rtl", "BUILD_DIR=build",
-        f"JOBS={jobs}", f"HARNESS_JOBS={jobs}", f"MODEL_CXX={CCACHE} g++",
+        f"JOBS={jobs}", f"HARNESS_JOBS={jobs}", f"MODEL_CXX={CCACHE} g++", "COVERAGE_TOP=off",
     ]
     environment = dict(os.environ)
     for name in ("MAKEFLAGS", "MAKELEVEL", "MFLAGS", "CHECK_KEEP_GOING", "CHECK_DIR"):
