@@ -333,6 +333,7 @@ mutants:
 	  $(addprefix mutant-clean-,$(MUTANT_TESTS))
 	-@CHECK_KEEP_GOING=1 $(MAKE) --no-print-directory -k -j$(MUTANT_RUNS) -O \
 	  $(addprefix mutant-,$(MUTANT_IDS))
+	@$(PYTHON) $(MUTANTS) summary
 	@$(RUN_CHECK) --sum mutants
 
 mutant-clean-%:

@@ -4,6 +4,7 @@
   mutants.py draw UNIT... [--control N --data N] [--test NAME]   add a unit's share
   mutants.py list                                               ids that CI runs
   mutants.py tests                                              tests that they use
+  mutants.py summary                                            rows of each status
   mutants.py clean TEST                                         run a test on an unchanged copy
   mutants.py run ID [--update]                                  apply one row to a copy, run its test
   mutants.py waive ID REASON                                    waive a survivor, at most two
@@ -38,6 +39,10 @@ CCACHE = "ccache"
 # machine, MUTANT_TOP_LOCK names a lock file, and the top's build then waits
 # for it, so that only one large build runs at a time.
 TOP_BUILDS = {"top_window_set": "harness-build"}
+
+# The tests with the longest builds, longest first. Their rows start first,
+# and the short runs fill in around them.
+LONG_TESTS = ["top_window_set", "soft_lanes4"]
 
 HEADER = [
     "# Deliberate test bugs for mutation testing. Each row is one fault that is applied",
@@ -399,20 +404,35 @@ def draw(args):
     write_table(rows)
 
 
-def list_ids(_args):
-    if not TABLE.exists():
-        sys.exit("no mutants drawn yet")
-    for row in read_table():
-        if row["test"] and row["status"] not in NOT_RUN:
-            print(row["id"])
+def cost_order(test):
+    return LONG_TESTS.index(test) if test in LONG_TESTS else len(LONG_TESTS)
 
 
-def list_tests(_args):
+def runnable():
+    """Rows that CI runs, the long ones first."""
     if not TABLE.exists():
         sys.exit("no mutants drawn yet")
     rows = [row for row in read_table() if row["test"] and row["status"] not in NOT_RUN]
-    for test in sorted({row["test"] for row in rows}):
+    return sorted(rows, key=lambda row: cost_order(row["test"]))
+
+
+def list_ids(_args):
+    for row in runnable():
+        print(row["id"])
+
+
+def list_tests(_args):
+    for test in sorted({row["test"] for row in runnable()}, key=lambda test: (cost_order(test), test)):
         print(test)
+
+
+def summary(_args):
+    rows = read_table()
+    counts = {}
+    for row in rows:
+        counts[row["status"]] = counts.get(row["status"], 0) + 1
+    text = ", ".join(f"{count} {status}" for status, count in sorted(counts.items()))
+    print(f"mutant table: {len(rows)} rows ({text}); {len(runnable())} run here")
 
 
 def clean(args):
@@ -595,6 +615,8 @@ def main():
     list_parser.set_defaults(handler=list_ids)
     tests_parser = commands.add_parser("tests")
     tests_parser.set_defaults(handler=list_tests)
+    summary_parser = commands.add_parser("summary")
+    summary_parser.set_defaults(handler=summary)
     clean_parser = commands.add_parser("clean")
     clean_parser.add_argument("test")
     clean_parser.add_argument("--timeout", type=int, default=1800)
