@@ -502,40 +502,52 @@ def run_test(work, row, timeout):
         CCACHE_NOHASHDIR="1",
         CCACHE_MAXSIZE="20G",
     )
-    # top build under the lock, then the test, within one time limit
-    steps = [command]
+
+    # The top's build waits for the lock, and the time limit starts once the
+    # lock is held. The test follows within the same limit.
     lock = os.environ.get("MUTANT_TOP_LOCK")
     if lock and row["test"] in TOP_BUILDS:
         build = command[:4] + [TOP_BUILDS[row["test"]]] + command[5:]
-        steps = [["flock", lock, *build], command]
-    deadline = time.monotonic() + timeout
-    output = ""
-    for step in steps:
-        process = subprocess.Popen(
-            step,
-            stdout=subprocess.PIPE,
-            stderr=subprocess.STDOUT,
-            text=True,
-            env=environment,
-            start_new_session=True,
-        )
-        try:
-            text, _ = process.communicate(timeout=max(deadline - time.monotonic(), 1))
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            text, _ = process.communicate()
-            (work / "test.log").write_text(output + text)
-            return "no-kill-timeout"
-        output += text
-        if process.returncode != 0:
-            break
+        with open(lock, "a") as handle:
+            waited = time.monotonic()
+            fcntl.flock(handle, fcntl.LOCK_EX)
+            print(f"waited {round(time.monotonic() - waited)} s for {lock}", flush=True)
+            deadline = time.monotonic() + timeout
+            status, output = run_step(build, environment, deadline)
+        if status == 0:
+            status, text = run_step(command, environment, deadline)
+            output += text
+    else:
+        status, output = run_step(command, environment, time.monotonic() + timeout)
     (work / "test.log").write_text(output)
+
     reported = set(output.splitlines())
+    if status is None:
+        return "no-kill-timeout"
     if f"FAIL {row['test']}" in reported:
         return "killed"
-    if f"PASS {row['test']}" in reported and process.returncode == 0:
+    if f"PASS {row['test']}" in reported and status == 0:
         return "survived"
     return "no-kill-error"
+
+
+def run_step(command, environment, deadline):
+    """Exit status and output of one command, status None past the deadline."""
+    process = subprocess.Popen(
+        command,
+        stdout=subprocess.PIPE,
+        stderr=subprocess.STDOUT,
+        text=True,
+        env=environment,
+        start_new_session=True,
+    )
+    try:
+        output, _ = process.communicate(timeout=max(deadline - time.monotonic(), 1))
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        return None, output
+    return process.returncode, output
 
 
 def run(args):
