@@ -110,6 +110,8 @@ FILE_TESTS = {
     "cyb_synd432.sv": "soft_lanes4",
     "cyb_select.sv": "soft_lanes4",
     "cyb_select_codeword.sv": "soft_lanes4",
+    "cyb_select_lane.sv": "soft_lanes4",
+    "cyb_select_extrinsic.sv": "soft_lanes4",
     "cyb_locator_rom.sv": "soft_lanes4",
     "cyb_soft_stage.sv": "soft_lanes4",
     "cyb_window_owner.sv": "top_window_set",
