@@ -55,3 +55,8 @@ equiv_command = tools/pnr_equiv.sh $(1) $(abspath $(2)) $(abspath $(RTL_DIR)) \
 # Four-state simulation of a gate netlist, from X and with the cells'
 # timing paths and checks off: $(1) file list, $(2) top, $(3) seed
 netlist_sim_command = poppy sim -nospecify --timescale 1ns/1ps -F $(1) --top $(2) --seed $(3)
+
+# Equivalence of a mutated copy and the RTL: $(1) unit, $(2) work folder,
+# $(3) the copy's rtl/, $(4) parameters
+mutant_equiv_command = tools/mutant_equiv.sh $(1) $(2) $(RTL_DIR) $(3) "$(4)" \
+	"$(notdir $(PKG_FILES)) asap7/$(CLOCK_GATE).sv" "$(SLOW_LIBS)"
