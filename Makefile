@@ -332,9 +332,18 @@ mutants:
 	-@CHECK_KEEP_GOING=1 $(MAKE) --no-print-directory -k -j$(MUTANT_RUNS) -O \
 	  $(addprefix mutant-clean-,$(MUTANT_TESTS))
 	-@CHECK_KEEP_GOING=1 $(MAKE) --no-print-directory -k -j$(MUTANT_RUNS) -O \
-	  $(addprefix mutant-,$(MUTANT_IDS))
+	  $(addprefix mutant-,$(MUTANT_IDS)) $(addprefix mutant-proof-,$(MUTANT_IDS_PROVED))
 	@$(PYTHON) $(MUTANTS) summary
 	@$(RUN_CHECK) --sum mutants
+
+# A row proved equivalent runs its proof in place of a test: the unit of
+# its file and the parameters of the proof
+MUTANT_IDS_PROVED = $(shell $(PYTHON) $(MUTANTS) proofs)
+MUTANT_PROOF_32 := cyb_select_codeword LANES=4
+
+mutant-proof-%:
+	@$(RUN_CHECK) mutants $@ -- bash -c 'copy=$$($(PYTHON) $(MUTANTS) apply $*) && \
+	  $(call mutant_equiv_command,$(firstword $(MUTANT_PROOF_$*)),$(BUILD_DIR)/mutants/proof-$*/equiv,$$copy,$(wordlist 2,9,$(MUTANT_PROOF_$*)))'
 
 mutant-clean-%:
 	@$(RUN_CHECK) mutants $@ -- env MUTANT_JOBS=$(MUTANT_JOBS) $(PYTHON) $(MUTANTS) clean $*

@@ -8,6 +8,9 @@
   mutants.py clean TEST                                         run a test on an unchanged copy
   mutants.py run ID [--update]                                  apply one row to a copy, run its test
   mutants.py waive ID REASON                                    waive a survivor, at most two
+  mutants.py equivalent ID PROOF                                mark a survivor proved equivalent
+  mutants.py proofs                                             ids of the rows proved equivalent
+  mutants.py apply ID                                           mutated copy for a proof, prints its rtl/
 
 A row is killed when its test reports FAIL, which includes the testbench's
 cycle watchdog and a failed assertion. A build error, a crash without that
@@ -552,6 +555,35 @@ def run_step(command, environment, deadline):
     return process.returncode, output
 
 
+def make_copy(work, row):
+    """A copy of rtl/ below work with the row's fault applied, False where
+    its line is gone."""
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    (work / "build").mkdir()
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = locate(lines, row)
+    if index is None:
+        return False
+    original = lines[index]
+    indent = original[: len(original) - len(original.lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return True
+
+
+def apply(args):
+    """Writes the mutated copy for a proof of equivalence and prints its rtl/."""
+    row = next((row for row in read_table() if row["id"] == args.id), None)
+    if row is None:
+        sys.exit(f"no mutant {args.id}")
+    work = WORK / f"proof-{args.id}"
+    if not make_copy(work, row):
+        sys.exit(f"mutant {args.id}: its line is gone")
+    print(work / "rtl")
+
+
 def run(args):
     rows = read_table()
     row = next((row for row in rows if row["id"] == args.id), None)
@@ -562,22 +594,11 @@ def run(args):
     if not shutil.which(CCACHE):
         sys.exit(f"{CCACHE} is missing; without it the mutant builds do not fit CI's time")
 
-    # Modified copy of rtl/
     start = time.monotonic()
     work = WORK / args.id
-    shutil.rmtree(work, ignore_errors=True)
-    shutil.copytree(ROOT / "rtl", work / "rtl")
-    (work / "build").mkdir()
-    target = work / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
-    index = locate(lines, row)
-    if index is None:
+    if not make_copy(work, row):
         verdict = "line-gone"
     else:
-        original = lines[index]
-        indent = original[: len(original) - len(original.lstrip())]
-        lines[index] = indent + row["new"] + "\n"
-        target.write_text("".join(lines))
         verdict = run_test(work, row, args.timeout) if builds(work, row) else "no-build"
 
     seconds = round(time.monotonic() - start)
@@ -616,6 +637,24 @@ def waive(args):
     write_table(rows)
 
 
+def equivalent(args):
+    rows = read_table()
+    row = next((row for row in rows if row["id"] == args.id), None)
+    if row is None or row["status"] != "survived":
+        sys.exit(f"mutant {args.id} is not a survivor")
+    if "\t" in args.proof:
+        sys.exit("a proof cannot hold a tab")
+    row["status"] = "equivalent"
+    row["note"] = args.proof
+    write_table(rows)
+
+
+def list_proofs(_args):
+    for row in read_table():
+        if row["status"] == "equivalent":
+            print(row["id"])
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     commands = parser.add_subparsers(dest="command", required=True)
@@ -640,6 +679,15 @@ def main():
     run_parser.add_argument("--update", action="store_true")
     run_parser.add_argument("--timeout", type=int, default=1800)
     run_parser.set_defaults(handler=run)
+    equivalent_parser = commands.add_parser("equivalent")
+    equivalent_parser.add_argument("id")
+    equivalent_parser.add_argument("proof")
+    equivalent_parser.set_defaults(handler=equivalent)
+    proofs_parser = commands.add_parser("proofs")
+    proofs_parser.set_defaults(handler=list_proofs)
+    apply_parser = commands.add_parser("apply")
+    apply_parser.add_argument("id")
+    apply_parser.set_defaults(handler=apply)
     waive_parser = commands.add_parser("waive")
     waive_parser.add_argument("id")
     waive_parser.add_argument("reason")
