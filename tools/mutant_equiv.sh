@@ -1,9 +1,11 @@
 #!/usr/bin/env bash
-# Proves a mutated unit equal to the RTL: gatesyn synthesizes the mutated
-# copy, and eqcheck compares that netlist with a reference of the RTL.
+# Proves a mutated unit equal to the RTL with eqcheck
 #
 #   mutant_equiv.sh UNIT WORK RTL MUTATED_RTL "PARAMS" "FILES" "LIBS"
 #
+# The mutated copy is the reference and the unchanged RTL is synthesized.
+# A fault can leave a net undriven, which the reference holds as x, and
+# under golden_x: free the netlist must then agree for every value of it.
 # FILES are the packages and the clock gate, relative to either rtl/. Only
 # exit 0 of eqcheck passes.
 set -euo pipefail
@@ -28,20 +30,20 @@ for file in $files; do
   mutated_files+=("$mutated/$file")
 done
 
-# Netlist of the mutated copy
-gatesyn "$tools/mutant_synth.tcl" top="$unit" rtl="$mutated" out=in \
-  "files=${mutated_files[*]}" "libs=$libs" "params=$params" threads=4 >synth.log 2>&1 \
+# Netlist of the unchanged RTL
+gatesyn "$tools/mutant_synth.tcl" top="$unit" rtl="$rtl" out=in \
+  "files=${original_files[*]}" "libs=$libs" "params=$params" threads=4 >synth.log 2>&1 \
   || { tail -n 30 synth.log; exit 1; }
 
-# Reference of the unchanged RTL
-options=(--top "$unit" -I "$rtl" -y "$rtl" +libext+.sv --findings in/findings.txt -o in/ref.v)
+# Reference of the mutated copy
+options=(--top "$unit" -I "$mutated" -y "$mutated" +libext+.sv --findings in/findings.txt -o in/ref.v)
 for param in $params; do
   options+=(-G "$param")
 done
 for lib in $libs; do
   options+=(--lib "$lib")
 done
-gatesyn ref "${options[@]}" "${original_files[@]}" "$rtl/$unit.sv" >ref.log 2>&1 \
+gatesyn ref "${options[@]}" "${mutated_files[@]}" "$mutated/$unit.sv" >ref.log 2>&1 \
   || { tail -n 30 ref.log; exit 1; }
 
 liberty=$(printf "'%s', " $libs)

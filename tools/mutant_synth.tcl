@@ -1,4 +1,4 @@
-# Synthesis of a mutated unit for its proof of equivalence, for gatesyn
+# Synthesis of a unit for the proof that a mutant of it is equivalent, for gatesyn
 #
 #   gatesyn tools/mutant_synth.tcl top=M rtl=DIR out=DIR files=.. libs=.. params=..
 #
