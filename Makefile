@@ -68,7 +68,7 @@ define run_group
 endef
 
 .PHONY: lint test elab synth format
-.PHONY: correction model coverage formal pnr pnr-table mutants tool-versions clean
+.PHONY: correction model coverage formal pnr pnr-table mutants mutant-proofs tool-versions clean
 
 # ---------------------------------------------------------------------------
 # lint
@@ -318,7 +318,8 @@ include dv/netlist/netlist.mk
 
 # mutants: each drawn fault that names its test, applied to a copy of the RTL.
 # Two run at a time with one compile job each, to stay within the shared
-# machine's budget. A mutant passes only when its test reports FAIL. Each
+# machine's budget, and CI, which has the machine to itself, gives each run
+# four jobs. A mutant passes only when its test reports FAIL. Each
 # test first runs on an unchanged copy, which must pass; that build also
 # fills the compiler cache that the mutants' builds share.
 MUTANTS := dv/mutants/mutants.py
@@ -332,17 +333,38 @@ mutants:
 	-@CHECK_KEEP_GOING=1 $(MAKE) --no-print-directory -k -j$(MUTANT_RUNS) -O \
 	  $(addprefix mutant-clean-,$(MUTANT_TESTS))
 	-@CHECK_KEEP_GOING=1 $(MAKE) --no-print-directory -k -j$(MUTANT_RUNS) -O \
-	  $(addprefix mutant-,$(MUTANT_IDS)) $(addprefix mutant-proof-,$(MUTANT_IDS_PROVED))
+	  $(addprefix mutant-,$(MUTANT_IDS))
 	@$(PYTHON) $(MUTANTS) summary
 	@$(RUN_CHECK) --sum mutants
 
-# A row proved equivalent runs its proof in place of a test: the unit of
-# its file and the parameters of the proof
+# Proofs of the rows marked equivalent, outside CI: the unit of each row's
+# file and the parameters of its proof. Row 32's proof holds at the 4-lane
+# size of the soft stage test, and its line does not depend on LANES.
 MUTANT_IDS_PROVED = $(shell $(PYTHON) $(MUTANTS) proofs)
 MUTANT_PROOF_32 := cyb_select_codeword LANES=4
 
+# Row 31 leaves entry 0 of the selector's reliability table undriven. The
+# equivalence check could not relate the lane registers that the entry
+# reaches (no answer), so Yosys proves by induction that a lane's candidate
+# does not depend on that entry. The lanes are its only reader.
+YOSYS ?= yosys
+MUTANT_LANE_FILES := $(addprefix $(RTL_DIR)/,cyb_pkg.sv cyb_pattern_pkg.sv cyb_select_lane.sv) \
+	dv/mutants/select_lane_entry0.sv
+
+MUTANT_LANE_SCRIPT := read_slang -I $(RTL_DIR) $(MUTANT_LANE_FILES) --top select_lane_entry0; \
+	hierarchy -top select_lane_entry0; proc; memory; flatten; opt; \
+	sat -verify -tempinduct -prove same_o 1 -set-init-zero -maxsteps 4
+
+mutant-proof-31:
+	@mkdir -p $(BUILD_DIR)/mutants
+	@$(RUN_CHECK) mutant-proofs $@ -- $(YOSYS) -q -l $(BUILD_DIR)/mutants/proof-31.log \
+	  -p '$(MUTANT_LANE_SCRIPT)'
+
+mutant-proofs:
+	$(call run_group,mutant-proofs,$(addprefix mutant-proof-,$(MUTANT_IDS_PROVED)),1)
+
 mutant-proof-%:
-	@$(RUN_CHECK) mutants $@ -- bash -c 'copy=$$($(PYTHON) $(MUTANTS) apply $*) && \
+	@$(RUN_CHECK) mutant-proofs $@ -- bash -c 'copy=$$($(PYTHON) $(MUTANTS) apply $*) && \
 	  $(call mutant_equiv_command,$(firstword $(MUTANT_PROOF_$*)),$(BUILD_DIR)/mutants/proof-$*/equiv,$$copy,$(wordlist 2,9,$(MUTANT_PROOF_$*)))'
 
 mutant-clean-%:
