@@ -3,8 +3,14 @@
 
   mutants.py draw UNIT... [--control N --data N] [--test NAME]   add a unit's share
   mutants.py list                                               ids that CI runs
+  mutants.py tests                                              tests that they use
+  mutants.py summary                                            rows of each status
+  mutants.py clean TEST                                         run a test on an unchanged copy
   mutants.py run ID [--update]                                  apply one row to a copy, run its test
   mutants.py waive ID REASON                                    waive a survivor, at most two
+  mutants.py equivalent ID PROOF                                mark a survivor proved equivalent
+  mutants.py proofs                                             ids of the rows proved equivalent
+  mutants.py apply ID                                           mutated copy for a proof, prints its rtl/
 
 A row is killed when its test reports FAIL, which includes the testbench's
 cycle watchdog and a failed assertion. A build error, a crash without that
@@ -24,11 +30,22 @@ import signal
 import subprocess
 import sys
 import tempfile
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 SEED = 20261220
+CCACHE = "ccache"
+
+# Tests that build the top, and the target that builds it. On a shared
+# machine, MUTANT_TOP_LOCK names a lock file, and the top's build then waits
+# for it, so that only one large build runs at a time.
+TOP_BUILDS = {"top_window_set": "harness-build"}
+
+# The tests with the longest builds, longest first. Their rows start first,
+# and the short runs fill in around them.
+LONG_TESTS = ["top_window_set", "soft_lanes4"]
 
 HEADER = [
     "# Deliberate test bugs for mutation testing. Each row is one fault that is applied",
@@ -52,7 +69,8 @@ SHARES = {
     "egress": (1, 2),
 }
 
-# Files of each unit. The ring and the pass sequencer count with the ingress.
+# Files of each unit. The ring and the pass sequencer count with the ingress,
+# and the soft stage's wrapper, which gates the write-back, with the selector.
 UNIT_FILES = {
     "ingress": ["cyb_ingress.sv", "cyb_sched.sv", "cyb_desc_ring.sv"],
     "window": [
@@ -64,7 +82,7 @@ UNIT_FILES = {
         "cyb_window_hard.sv",
         "cyb_window_last.sv",
     ],
-    "lrp": ["cyb_lrp.sv", "cyb_lrp_sort.sv", "cyb_synd432.sv"],
+    "lrp": ["cyb_lrp.sv", "cyb_lrp_codeword.sv", "cyb_lrp_sort.sv", "cyb_synd432.sv"],
     "bch": ["cyb_bch.sv", "cyb_bch_lane.sv"],
     "select": [
         "cyb_select.sv",
@@ -72,6 +90,7 @@ UNIT_FILES = {
         "cyb_select_lane.sv",
         "cyb_select_extrinsic.sv",
         "cyb_locator_rom.sv",
+        "cyb_soft_stage.sv",
     ],
     "hiho": ["cyb_hiho.sv"],
     "ctrl": ["cyb_ctrl.sv"],
@@ -88,6 +107,23 @@ FILE_TESTS = {
     "cyb_bch.sv": "bch_array",
     "cyb_ctrl.sv": "ctrl_unit_tp4",
     "cyb_hiho.sv": "hiho_mixed",
+    "cyb_lrp.sv": "soft_lanes4",
+    "cyb_lrp_codeword.sv": "soft_lanes4",
+    "cyb_lrp_sort.sv": "soft_lanes4",
+    "cyb_synd432.sv": "soft_lanes4",
+    "cyb_select.sv": "soft_lanes4",
+    "cyb_select_codeword.sv": "soft_lanes4",
+    "cyb_select_lane.sv": "soft_lanes4",
+    "cyb_select_extrinsic.sv": "soft_lanes4",
+    "cyb_locator_rom.sv": "soft_lanes4",
+    "cyb_soft_stage.sv": "soft_lanes4",
+    "cyb_window_owner.sv": "top_window_set",
+    "cyb_window_store.sv": "top_window_set",
+    "cyb_window_copy.sv": "top_window_set",
+    "cyb_window_entry.sv": "top_window_set",
+    "cyb_window_soft.sv": "top_window_set",
+    "cyb_window_hard.sv": "top_window_set",
+    "cyb_window_last.sv": "top_window_set",
 }
 
 # A line is control logic when it decides, enables or counts
@@ -373,12 +409,51 @@ def draw(args):
     write_table(rows)
 
 
-def list_ids(_args):
+def cost_order(test):
+    return LONG_TESTS.index(test) if test in LONG_TESTS else len(LONG_TESTS)
+
+
+def runnable():
+    """Rows that CI runs, the long ones first."""
     if not TABLE.exists():
         sys.exit("no mutants drawn yet")
-    for row in read_table():
-        if row["test"] and row["status"] not in NOT_RUN:
-            print(row["id"])
+    rows = [row for row in read_table() if row["test"] and row["status"] not in NOT_RUN]
+    return sorted(rows, key=lambda row: cost_order(row["test"]))
+
+
+def list_ids(_args):
+    for row in runnable():
+        print(row["id"])
+
+
+def list_tests(_args):
+    for test in sorted({row["test"] for row in runnable()}, key=lambda test: (cost_order(test), test)):
+        print(test)
+
+
+def summary(_args):
+    rows = read_table()
+    counts = {}
+    for row in rows:
+        counts[row["status"]] = counts.get(row["status"], 0) + 1
+    text = ", ".join(f"{count} {status}" for status, count in sorted(counts.items()))
+    print(f"mutant table: {len(rows)} rows ({text}); {len(runnable())} run here")
+
+
+def clean(args):
+    """Runs a mutants' test on an unchanged copy. It must pass, or its kills
+    mean nothing, and it fills the compiler cache for the mutants after it."""
+    if not shutil.which(CCACHE):
+        sys.exit(f"{CCACHE} is missing; without it the mutant builds do not fit CI's time")
+    work = WORK / f"clean-{args.test}"
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    (work / "build").mkdir()
+    start = time.monotonic()
+    verdict = run_test(work, {"test": args.test}, args.timeout)
+    seconds = round(time.monotonic() - start)
+    print(f"{args.test} on the unchanged design: " + ("passed" if verdict == "survived" else verdict) + f" in {seconds} s")
+    sys.exit(0 if verdict == "survived" else 1)
 
 
 def locate(lines, row):
@@ -405,14 +480,64 @@ def builds(work, row):
 
 
 def run_test(work, row, timeout):
-    # The test builds below the copy and reads only the copy.
+    # The test runs in the copy's folder, where everything but rtl/ and build/
+    # links back to the project, so it builds below the copy and reads only
+    # the copy.
+    for entry in ROOT.iterdir():
+        if entry.name not in ("rtl", "build", ".git") and not (work / entry.name).exists():
+            (work / entry.name).symlink_to(entry)
+    jobs = os.environ.get("MUTANT_JOBS", "1")
     command = [
-        "make", "-C", str(ROOT), "--no-print-directory", row["test"],
-        f"RTL_DIR={work / 'rtl'}", f"BUILD_DIR={work / 'build'}", f"JOBS={os.environ.get('MUTANT_JOBS', '1')}",
+        "make", "-C", str(work), "--no-print-directory", row["test"], "RTL_DIR=rtl", "BUILD_DIR=build",
+        f"JOBS={jobs}", f"HARNESS_JOBS={jobs}", f"MODEL_CXX={CCACHE} g++", "COVERAGE_TOP=off",
     ]
     environment = dict(os.environ)
-    for name in ("MAKEFLAGS", "MAKELEVEL", "MFLAGS", "CHECK_KEEP_GOING"):
+    for name in ("MAKEFLAGS", "MAKELEVEL", "MFLAGS", "CHECK_KEEP_GOING", "CHECK_DIR"):
         environment.pop(name, None)
+
+    # Every mutant of a unit builds the same testbench, and the simulator
+    # writes the same C++ for the code that the fault leaves alone, as long as
+    # the paths it was given are the same. That is why every copy builds under
+    # the same relative paths, and a shared compiler cache takes the objects
+    # of unchanged code from the build before.
+    environment.update(
+        OBJCACHE=CCACHE,
+        CCACHE_DIR=str(WORK / "ccache"),
+        CCACHE_BASEDIR=str(WORK),
+        CCACHE_NOHASHDIR="1",
+        CCACHE_MAXSIZE="20G",
+    )
+
+    # The top's build waits for the lock, and the time limit starts once the
+    # lock is held. The test follows within the same limit.
+    lock = os.environ.get("MUTANT_TOP_LOCK")
+    if lock and row["test"] in TOP_BUILDS:
+        build = command[:4] + [TOP_BUILDS[row["test"]]] + command[5:]
+        with open(lock, "a") as handle:
+            waited = time.monotonic()
+            fcntl.flock(handle, fcntl.LOCK_EX)
+            print(f"waited {round(time.monotonic() - waited)} s for {lock}", flush=True)
+            deadline = time.monotonic() + timeout
+            status, output = run_step(build, environment, deadline)
+        if status == 0:
+            status, text = run_step(command, environment, deadline)
+            output += text
+    else:
+        status, output = run_step(command, environment, time.monotonic() + timeout)
+    (work / "test.log").write_text(output)
+
+    reported = set(output.splitlines())
+    if status is None:
+        return "no-kill-timeout"
+    if f"FAIL {row['test']}" in reported:
+        return "killed"
+    if f"PASS {row['test']}" in reported and status == 0:
+        return "survived"
+    return "no-kill-error"
+
+
+def run_step(command, environment, deadline):
+    """Exit status and output of one command, status None past the deadline."""
     process = subprocess.Popen(
         command,
         stdout=subprocess.PIPE,
@@ -422,19 +547,41 @@ def run_test(work, row, timeout):
         start_new_session=True,
     )
     try:
-        output, _ = process.communicate(timeout=timeout)
+        output, _ = process.communicate(timeout=max(deadline - time.monotonic(), 1))
     except subprocess.TimeoutExpired:
         os.killpg(process.pid, signal.SIGKILL)
         output, _ = process.communicate()
-        (work / "test.log").write_text(output)
-        return "no-kill-timeout"
-    (work / "test.log").write_text(output)
-    reported = set(output.splitlines())
-    if f"FAIL {row['test']}" in reported:
-        return "killed"
-    if f"PASS {row['test']}" in reported and process.returncode == 0:
-        return "survived"
-    return "no-kill-error"
+        return None, output
+    return process.returncode, output
+
+
+def make_copy(work, row):
+    """A copy of rtl/ below work with the row's fault applied, False where
+    its line is gone."""
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    (work / "build").mkdir()
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = locate(lines, row)
+    if index is None:
+        return False
+    original = lines[index]
+    indent = original[: len(original) - len(original.lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return True
+
+
+def apply(args):
+    """Writes the mutated copy for a proof of equivalence and prints its rtl/."""
+    row = next((row for row in read_table() if row["id"] == args.id), None)
+    if row is None:
+        sys.exit(f"no mutant {args.id}")
+    work = WORK / f"proof-{args.id}"
+    if not make_copy(work, row):
+        sys.exit(f"mutant {args.id}: its line is gone")
+    print(work / "rtl")
 
 
 def run(args):
@@ -444,25 +591,18 @@ def run(args):
         sys.exit(f"no mutant {args.id}")
     if not row["test"]:
         sys.exit(f"mutant {args.id} names no test")
+    if not shutil.which(CCACHE):
+        sys.exit(f"{CCACHE} is missing; without it the mutant builds do not fit CI's time")
 
-    # Modified copy of rtl/
+    start = time.monotonic()
     work = WORK / args.id
-    shutil.rmtree(work, ignore_errors=True)
-    shutil.copytree(ROOT / "rtl", work / "rtl")
-    (work / "build").mkdir()
-    target = work / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
-    index = locate(lines, row)
-    if index is None:
+    if not make_copy(work, row):
         verdict = "line-gone"
     else:
-        original = lines[index]
-        indent = original[: len(original) - len(original.lstrip())]
-        lines[index] = indent + row["new"] + "\n"
-        target.write_text("".join(lines))
         verdict = run_test(work, row, args.timeout) if builds(work, row) else "no-build"
 
-    print(f"mutant {row['id']} ({row['unit']}, {row['file']}:{row['line']}, {row['operator']}): {verdict}")
+    seconds = round(time.monotonic() - start)
+    print(f"mutant {row['id']} ({row['unit']}, {row['file']}:{row['line']}, {row['operator']}): {verdict} in {seconds} s")
     if args.update:
         # Two runs may finish together, so the table is re-read under a lock.
         WORK.mkdir(parents=True, exist_ok=True)
@@ -497,6 +637,24 @@ def waive(args):
     write_table(rows)
 
 
+def equivalent(args):
+    rows = read_table()
+    row = next((row for row in rows if row["id"] == args.id), None)
+    if row is None or row["status"] != "survived":
+        sys.exit(f"mutant {args.id} is not a survivor")
+    if "\t" in args.proof:
+        sys.exit("a proof cannot hold a tab")
+    row["status"] = "equivalent"
+    row["note"] = args.proof
+    write_table(rows)
+
+
+def list_proofs(_args):
+    for row in read_table():
+        if row["status"] == "equivalent":
+            print(row["id"])
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     commands = parser.add_subparsers(dest="command", required=True)
@@ -508,11 +666,28 @@ def main():
     draw_parser.set_defaults(handler=draw)
     list_parser = commands.add_parser("list")
     list_parser.set_defaults(handler=list_ids)
+    tests_parser = commands.add_parser("tests")
+    tests_parser.set_defaults(handler=list_tests)
+    summary_parser = commands.add_parser("summary")
+    summary_parser.set_defaults(handler=summary)
+    clean_parser = commands.add_parser("clean")
+    clean_parser.add_argument("test")
+    clean_parser.add_argument("--timeout", type=int, default=1800)
+    clean_parser.set_defaults(handler=clean)
     run_parser = commands.add_parser("run")
     run_parser.add_argument("id")
     run_parser.add_argument("--update", action="store_true")
     run_parser.add_argument("--timeout", type=int, default=1800)
     run_parser.set_defaults(handler=run)
+    equivalent_parser = commands.add_parser("equivalent")
+    equivalent_parser.add_argument("id")
+    equivalent_parser.add_argument("proof")
+    equivalent_parser.set_defaults(handler=equivalent)
+    proofs_parser = commands.add_parser("proofs")
+    proofs_parser.set_defaults(handler=list_proofs)
+    apply_parser = commands.add_parser("apply")
+    apply_parser.add_argument("id")
+    apply_parser.set_defaults(handler=apply)
     waive_parser = commands.add_parser("waive")
     waive_parser.add_argument("id")
     waive_parser.add_argument("reason")
