@@ -81,6 +81,7 @@ UNIT_FILES = {
         "cyb_window_soft.sv",
         "cyb_window_hard.sv",
         "cyb_window_last.sv",
+        "cyb_window_hold.sv",
     ],
     "lrp": ["cyb_lrp.sv", "cyb_lrp_codeword.sv", "cyb_lrp_sort.sv", "cyb_synd432.sv"],
     "bch": ["cyb_bch.sv", "cyb_bch_lane.sv"],
