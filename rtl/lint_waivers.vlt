@@ -8,3 +8,8 @@ lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 // the gate see the reset even from a random start where it never falls, and
 // the assertions' disable conditions read the same resets.
 lint_off -rule SYNCASYNCNET -file "*/cyb_sdfec.sv"
+
+// The selector's logic takes rst_ni only as its asynchronous reset. The
+// assertions' disable conditions sample it on the clock, which the full lint
+// pass counts as a synchronous use.
+lint_off -rule SYNCASYNCNET -file "*/cyb_select.sv" -match "*'rst_ni'*"
