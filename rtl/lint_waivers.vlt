@@ -9,7 +9,9 @@ lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 // the assertions' disable conditions read the same resets.
 lint_off -rule SYNCASYNCNET -file "*/cyb_sdfec.sv"
 
-// The selector's logic takes rst_ni only as its asynchronous reset. The
-// assertions' disable conditions sample it on the clock, which the full lint
-// pass counts as a synchronous use.
+// The selector and the BCH lane take rst_ni only as their asynchronous reset.
+// The assertions' disable conditions sample it on the clock, which the full
+// lint pass counts as a synchronous use. The lane is a hierarchical block, so
+// that pass reports it apart from the top.
 lint_off -rule SYNCASYNCNET -file "*/cyb_select.sv" -match "*'rst_ni'*"
+lint_off -rule SYNCASYNCNET -file "*/cyb_bch_lane.sv" -match "*'rst_ni'*"
