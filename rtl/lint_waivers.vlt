@@ -9,9 +9,11 @@ lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 // the assertions' disable conditions read the same resets.
 lint_off -rule SYNCASYNCNET -file "*/cyb_sdfec.sv"
 
-// The selector and the BCH lane take rst_ni only as their asynchronous reset.
-// The assertions' disable conditions sample it on the clock, which the full
-// lint pass counts as a synchronous use. The lane is a hierarchical block, so
-// that pass reports it apart from the top.
+// The selector, the BCH lane and the LRP finder take rst_ni only as their
+// asynchronous reset. The assertions' disable conditions sample it on the
+// clock, which the full lint pass counts as a synchronous use. The lane and
+// the finder are hierarchical blocks, so that pass reports them apart from
+// the top.
 lint_off -rule SYNCASYNCNET -file "*/cyb_select.sv" -match "*'rst_ni'*"
 lint_off -rule SYNCASYNCNET -file "*/cyb_bch_lane.sv" -match "*'rst_ni'*"
+lint_off -rule SYNCASYNCNET -file "*/cyb_lrp.sv" -match "*'rst_ni'*"
