@@ -78,11 +78,10 @@ UNITS := $(basename $(notdir $(filter-out %_pkg.sv,$(wildcard $(RTL_DIR)/cyb_*.s
 LINT_UNITS := $(if $(wildcard $(RTL_DIR)/$(TOP).sv),,$(filter-out $(TOP),$(UNITS)))
 
 SV_SOURCES = $(sort $(shell find $(RTL_DIR) dv -name '*.sv' -o -name '*.svh' 2>/dev/null))
-# Verilator's --lint-only runs its whole scheduling pipeline for every
-# instance, which took over 15 minutes and 7.7 GB at TP_LANES = 4 before we
-# stopped it. Its front end (--json-only) reported the same warnings on this
-# design, in 12 s at TP_LANES = 4 and 17 s at 93. Combinational loops, which
-# only the later stages find, are covered by elab.
+# Verilator's --lint-only reads the top flat, without its hierarchical
+# blocks, and took over 15 minutes and 7.7 GB at TP_LANES = 4 before we
+# stopped it. Its front end (--json-only) runs at both sizes in seconds, and
+# the full pass runs at TP_LANES = 4 through --cc (lint-verilator-full-tp4).
 VERILATOR_LINT = $(VERILATOR) --json-only -Wall --Mdir $(FLOW_DIR)/lint/$@ $(WAIVERS)
 # A unique case keeps its default arm so that an unexpected value still gives
 # known outputs, which slang's -Wextra calls redundant.
@@ -91,6 +90,7 @@ SLANG_LINT := $(SLANG) -q -Wextra -Werror -Wno-case-redundant-default
 LINT_CHECKS := lint-format
 LINT_CHECKS += $(foreach b,$(TOP_BUILDS),lint-verilator-$(b) lint-slang-$(b))
 LINT_CHECKS += $(foreach u,$(LINT_UNITS),lint-verilator-$(u) lint-slang-$(u))
+LINT_CHECKS += $(if $(LINT_UNITS),,lint-verilator-full-tp4)
 
 lint:
 	$(call run_group,lint,$(LINT_CHECKS),$(JOBS))
@@ -104,6 +104,17 @@ lint-verilator-tp%:
 	@mkdir -p $(FLOW_DIR)/lint
 	@$(RUN_CHECK) --files $(SIM_LIST) --timeout $(LINT_TIMEOUT) lint $@ -- \
 	  $(VERILATOR_LINT) --top-module $(TOP) -GTP_LANES=$* -F $(SIM_LIST)
+
+# The full lint pass reads the hierarchical blocks apart only when it also
+# writes code, so it runs with --cc and no build. The blocks' own runs do
+# not see the file list's include folder, hence the absolute -I. It takes
+# about 90 s and 1.2 GB at TP_LANES = 4 and has not been run at 93.
+lint-verilator-full-tp%:
+	@mkdir -p $(FLOW_DIR)/lint/$@
+	@$(RUN_CHECK) --files $(SIM_LIST) --timeout $(LINT_TIMEOUT) lint $@ -- \
+	  $(VERILATOR) --cc -Wall --hierarchical --Mdir $(FLOW_DIR)/lint/$@ $(WAIVERS) \
+	  dv/harness/harness.vlt -I$(abspath $(RTL_DIR)) --top-module $(TOP) -GTP_LANES=$* \
+	  -F $(SIM_LIST)
 
 lint-slang-tp%:
 	@$(RUN_CHECK) --files $(SIM_LIST) --timeout $(LINT_TIMEOUT) lint $@ -- \
