@@ -54,7 +54,7 @@ HARNESS_JOBS_93 ?= 1
 
 # long set, reduced size and full size; the soak runs once per seed
 HARNESS_SOAK_SEEDS ?= 2 3 4 5 6 7 8 9
-HARNESS_LONG_TP4 := top_commit_1000 top_counters_long
+HARNESS_LONG_TP4 := top_commit_1000 top_counters_long top_reset_phases
 HARNESS_LONG_SOAK := $(addprefix top_soak_seed,$(HARNESS_SOAK_SEEDS)) \
 	$(addprefix top_soak_resets_seed,$(HARNESS_SOAK_SEEDS))
 HARNESS_LONG_TESTS := $(HARNESS_LONG_TP4) $(HARNESS_LONG_SOAK) top_commit_1000_tp93
@@ -121,7 +121,7 @@ top_window_set: $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top
 	  fi; \
 	done; echo "PASS $@"
 
-top_commit_1000 top_counters_long: %: $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top
+$(HARNESS_LONG_TP4): %: $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top
 	@$< +test=$@ +seed=$(HARNESS_SEED)
 
 $(filter top_soak_seed%,$(HARNESS_LONG_SOAK)): top_soak_seed%: $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top

@@ -193,7 +193,7 @@ synthesize.
 Verification in CI: unit tests of the lane, lane array, hard stage
 (including the anchor guard on random pairs and on a staircase of error
 patterns), soft stage (16 lanes), ingress with ring and egress, and
-register block; the model's own checks and the galois check; 51 top-level
+register block; the model's own checks and the galois check; 49 top-level
 tests at TP_LANES = 4 that compare every output pin with the model every
 cycle (`make test`). They include APB strobes and the register map,
 resets at each of the 18 phases of a slot, resets mid-output, and a seeded
@@ -218,7 +218,9 @@ and runs `top_full_max`, `top_tp_step` (tp 93, 93, 1, 1, 93, 1, 93, 47, 1,
 93 block by block), `top_llr_saturated` and `top_commit_random` at that
 size, and the 93-lane soft stage unit test. `make test-long` runs 1,000
 random commits under full-rate traffic at both sizes, a long counter run,
-and the soak on eight more seeds, with and without resets in traffic.
+the datapath reset at each phase of a slot without gaps
+(`top_reset_phases`), and the soak on eight more seeds, with and without
+resets in traffic.
 
 ## Known issues
 
