@@ -94,8 +94,8 @@ the RTL.
 | 93/93/93 vs 42/15/15 at 1.5e-2 (1,000 blocks) | no higher | met: 0 against 2 errors | `make correction` |
 | 93/93/93 vs 42/15/15 at 1.7e-2 (1,000 blocks) | no higher | met: 11,104 against 11,747 errors | `make correction` |
 | 93/93/93 vs 42/15/15 at 1.9e-2 (1,000 blocks) | no higher | missed: 409,463 against 379,144 errors | `make correction` |
-| Line coverage of the RTL | 90% | 97.6% (1,450 of 1,485) | `make coverage` |
-| Branch coverage of the RTL | 90% | 96.6% (257 of 266) | `make coverage` |
+| Line coverage of the RTL | 90% | 97.8% (1,525 of 1,560) | `make coverage` |
+| Branch coverage of the RTL | 90% | 96.8% (269 of 278) | `make coverage` |
 | Test plan cover points | all hit | 39 of 39 | `make coverage` |
 | Full size (TP_LANES = 93): full rate, tp 93 to 1 and back mid-stream, saturated LLRs, random commits | bit-exact against the model | met: 4 of 4 | `make test-full-size` |
 | 1,000 random commits under full-rate traffic at TP_LANES = 93 | bit-exact, final epoch 1000 | met: 808 blocks, 14,783 cycles | `make test-long` (`top_commit_1000_tp93`) |
