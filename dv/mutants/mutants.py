@@ -604,6 +604,9 @@ def run(args):
 
     seconds = round(time.monotonic() - start)
     print(f"mutant {row['id']} ({row['unit']}, {row['file']}:{row['line']}, {row['operator']}): {verdict} in {seconds} s")
+    # A top-level build is over a gigabyte, and thirty of them do not fit
+    # every disk, so only the logs and the mutated copy are kept.
+    shutil.rmtree(work / "build", ignore_errors=True)
     if args.update:
         # Two runs may finish together, so the table is re-read under a lock.
         WORK.mkdir(parents=True, exist_ok=True)
