@@ -80,6 +80,15 @@ correction measurements in the model, `make test-long` and
 `make test-full-size` run the long and full-size top-level sets, and
 `make mutant-proofs` runs the proofs of the mutants found equivalent.
 
+## Release
+
+This is release 1.0. Every CI group passes in `.ci/run` (lint, test, elab,
+coverage, mutants and formal, 213 checks and the one known failure below,
+in 26 minutes on the 8-core development machine), every unit of `make pnr`
+passes its layout, sign-off and equivalence checks, and the netlist tests
+pass. The known issues below hold missed figures and parts not built, and
+no missing feature, data corruption or hang.
+
 ## Measured results
 
 Each figure names the make target that measured it. Runs were made on the
@@ -97,6 +106,7 @@ the RTL.
 | Line coverage of the RTL | 90% | 97.8% (1,525 of 1,560) | `make coverage` |
 | Branch coverage of the RTL | 90% | 96.8% (269 of 278) | `make coverage` |
 | Test plan cover points | all hit | 39 of 39 | `make coverage` |
+| CI time, all six groups | about 30 minutes | 26 minutes on 8 cores | `.ci/run` |
 | Full size (TP_LANES = 93): full rate, tp 93 to 1 and back mid-stream, saturated LLRs, random commits | bit-exact against the model | met: 4 of 4 | `make test-full-size` |
 | 1,000 random commits under full-rate traffic at TP_LANES = 93 | bit-exact, final epoch 1000 | met: 808 blocks, 14,783 cycles | `make test-long` (`top_commit_1000_tp93`) |
 
@@ -168,18 +178,31 @@ They met the layout estimate then and were not run again. The window holds
 architecture's 6.44 Mb.
 
 Layout at 480 MHz under the stock OpenROAD-flow-scripts on ASAP7, from one
-config and SDC in `syn/pnr/` (`make pnr`). Units up to 40,000 cells are laid
-out whole. The selector slice is laid out with two lanes (`LANES=2`), so its
-full-size timing rests on `make synth`. Slack is the worst slack and the total
-negative slack in ps.
+config and SDC in `syn/pnr/` (`make pnr`, one unit with `make pnr-<unit>`).
+Units up to 40,000 cells are laid out whole, and so is the ingress, which
+has no size parameter. The selector slice is laid out with two lanes
+(`LANES=2`), so its full-size timing rests on `make synth`, and the window
+by one soft bank with one buffer of 864-bit tiles. Port delays count from
+the clock's arrival at one of the unit's own registers at each corner, with
+separate minimum and maximum budgets. Slack is the worst slack and the
+total negative slack in ps. Cells include the port and hold buffers that
+the flow adds.
 
 | Unit | Size | Cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|
-| `cyb_ctrl` | whole | 4,362 | +390.9 / 0 | +23.5 / 0 | +626.9 / 0 | +17.9 / 0 | 0 | 0 | proved |
-| `cyb_desc_ring` | whole | 12,977 | +398.2 / 0 | +27.0 / 0 | +614.8 / 0 | +11.7 / 0 | 0 | 0 | proved |
-| `cyb_bch_lane` | whole | 13,887 | +232.4 / 0 | +35.9 / 0 | +813.8 / 0 | +12.7 / 0 | 0 | 0 | proved |
-| `cyb_select_codeword` | `LANES=2` | 79,020 | +245.5 / 0 | +27.1 / 0 | +793.6 / 0 | +7.3 / 0 | 0 | 0 | proved |
-| `cyb_egress` | whole | 48,317 | +129.7 / 0 | -90.0 / -293,240 | +1132.5 / 0 | -45.1 / -40,417 | 0 | 0 | not finished |
+| `cyb_ctrl` | whole | 4,322 | +384.0 / 0 | +25.4 / 0 | +632.3 / 0 | +12.1 / 0 | 0 | 0 | proved |
+| `cyb_desc_ring` | whole | 12,978 | +443.2 / 0 | +21.9 / 0 | +650.7 / 0 | +11.2 / 0 | 0 | 0 | proved |
+| `cyb_bch_lane` | whole | 12,633 | +263.4 / 0 | +29.3 / 0 | +913.2 / 0 | +12.6 / 0 | 0 | 0 | proved |
+| `cyb_egress` | whole | 37,077 | +177.4 / 0 | +21.0 / 0 | +845.2 / 0 | +4.6 / 0 | 0 | 0 | proved |
+| `cyb_ingress` | whole | 129,121 | +763.0 / 0 | +11.0 / 0 | +807.1 / 0 | +7.1 / 0 | 0 | 0 | proved |
+| `cyb_select_codeword` | `LANES=2` | 58,863 | +374.1 / 0 | +7.1 / 0 | +928.1 / 0 | +6.5 / 0 | 0 | 0 | proved |
+| `cyb_window_store_bank` | 1 write 1 read, one buffer | 29,146 | +270.9 / 0 | +11.8 / 0 | +554.7 / 0 | +10.8 / 0 | 0 | 0 | proved, clock gates read as enables |
+
+The egress counts corrected bits per row as the group enters its read
+register. Counted over the whole group in one sum, its equivalence proof
+gave no answer after 70 minutes. The window bank's proof reads each
+inferred clock gate as its enable and lets an unknown RTL output take any
+value in the netlist, so the gates themselves are not proved.
 
 Synthesized netlists run under their own unit testbenches in the
 four-state simulator from X, and each leaves reset with every control
