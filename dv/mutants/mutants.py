@@ -452,6 +452,8 @@ def clean(args):
     (work / "build").mkdir()
     start = time.monotonic()
     verdict = run_test(work, {"test": args.test}, args.timeout)
+    if verdict != "survived":
+        show_tail(work / "test.log")
     seconds = round(time.monotonic() - start)
     print(f"{args.test} on the unchanged design: " + ("passed" if verdict == "survived" else verdict) + f" in {seconds} s")
     sys.exit(0 if verdict == "survived" else 1)
@@ -556,6 +558,15 @@ def run_step(command, environment, deadline):
     return process.returncode, output
 
 
+def show_tail(log, lines=12):
+    """Prints the end of a run's log, so that the check's own log says why
+    it ended without a verdict."""
+    text = log.read_text().splitlines() if log.exists() else ["(no log)"]
+    print(f"end of {log}:")
+    for line in text[-lines:]:
+        print("    " + line)
+
+
 def make_copy(work, row):
     """A copy of rtl/ below work with the row's fault applied, False where
     its line is gone."""
@@ -599,8 +610,20 @@ def run(args):
     work = WORK / args.id
     if not make_copy(work, row):
         verdict = "line-gone"
+    elif not builds(work, row):
+        verdict = "no-build"
     else:
-        verdict = run_test(work, row, args.timeout) if builds(work, row) else "no-build"
+        verdict = run_test(work, row, args.timeout)
+        if verdict == "no-kill-error":
+            # A build or run that ends without the test's verdict is no kill.
+            # Its log is shown and the run is made once more from an empty
+            # build folder, in case the first run met a fault of the machine.
+            show_tail(work / "test.log")
+            shutil.rmtree(work / "build", ignore_errors=True)
+            (work / "build").mkdir()
+            verdict = run_test(work, row, args.timeout)
+            if verdict == "no-kill-error":
+                show_tail(work / "test.log")
 
     seconds = round(time.monotonic() - start)
     print(f"mutant {row['id']} ({row['unit']}, {row['file']}:{row['line']}, {row['operator']}): {verdict} in {seconds} s")
