@@ -344,15 +344,15 @@ owner, slice 1       1       15,759   3,240       648     +3.9         +109.1
 owner, slices 2, 3   2       22,488   3,240       648     +0.1         +112.6
 owner, slice 4       1       31,513   3,240       648     +3.2         +88.7
 owner, hard plane    1       68,008   8,100       1,620   +24.6        +35.1
-bank, 1 wr 1 rd      18      168,540  84,562      3,456   -113.7       -120.3
-bank, 2 wr 1 rd      18      141,563  55,296      3,456   +8.0         -11.7
-bank, 1 wr 2 rd      36      61,865   31,104      1,944   +2.1         +134.5
-bank, 3 wr 1 rd      36      143,256  55,296      3,456   +0.6         -47.1
-bank, 2 wr 2 rd      36      93,851   31,104      1,944   +19.2        -102.0
-bank, 1+1 wr 2 rd    18      67,575   31,104      1,944   +3.8         +97.9
-bank, 2+1 wr 2 rd    36      93,458   31,104      1,944   +8.1         -32.5
-bank, plane ch       18      38,341   23,040      1,440   +2.0         +111.5
-bank, plane d        18      842,768  212,064     13,257  -407.9       -462.9
+bank, 1 wr 1 rd      18      47,717   31,104      1,944   +3.2         +181.4
+bank, 2 wr 1 rd      18      78,986   31,104      1,944   +24.2        +102.8
+bank, 1 wr 2 rd      36      62,239   31,104      1,944   +6.1         +210.3
+bank, 3 wr 1 rd      36      79,365   31,104      1,944   +11.5        +66.3
+bank, 2 wr 2 rd      36      93,804   31,104      1,944   +9.7         +27.3
+bank, 1+1 wr 2 rd    18      67,497   31,104      1,944   +15.6        +87.4
+bank, 2+1 wr 2 rd    36      93,746   31,104      1,944   +7.8         -12.2
+bank, plane ch       18      21,822   12,960      810     +11.6        +159.5
+bank, plane d        18      162,891  12,960      810     +0.8         +68.7
 slice 1, no arrays   1       840,625  55,335      36      +60.7        +3.6
 ===================  ======  =======  ==========  ======  ===========  ===========
 
@@ -360,31 +360,29 @@ Each part was run alone (``make synth-<part>``, with the part names of the
 Makefile), and Count is the number of such parts in the window. A bank part
 is bank 0 of a tile array (``syn/parts``), 864 bits a tile in the soft
 slices and 144 in the hard plane, with the other 17 banks tied off. The
-plane's d array has six masked writes and four reads, and its bank part
-kept 1,473 of the array's 1,620 words (12 minutes, 5.0 GB), so that row is
-close to the whole d array. Slice 1 was also run whole with its two arrays
-as black boxes (8.5 minutes, 3.9 GB), and that row includes its owner. It
-kept 55,335 flip-flops where the parameters give 65,568. Synthesis dropped
-the side registers of the odd banks, where a stage-1 row write never lands
-in the forward tick, and merged the tags of each row of tiles, which the
-ingress always writes together. The read path of a bank
-part is timed from its address ports to its data ports with the boundary
-budgets, so it leaves out the address arithmetic in front of the array and
-the rotation behind it, which only a whole slice would time.
+plane's d array has six masked writes and four reads. Slice 1 was also run
+whole with its two arrays as black boxes (8.5 minutes, 3.9 GB), and that
+row includes its owner. It kept 55,335 flip-flops where the parameters give
+65,568. Synthesis dropped the side registers of the odd banks, where a
+stage-1 row write never lands in the forward tick, and merged the tags of
+each row of tiles, which the ingress always writes together. The read path
+of a bank part is timed from its address ports to its data ports with the
+boundary budgets, so it leaves out the address arithmetic in front of the
+array and the rotation behind it, which only a whole slice would time.
 
 In the banks with 1+1 and 2+1 writes, the last write port reaches only the
 places of slice 4 that take held tiles (three addresses of the bank).
 
-The bank rows with one read and the plane's were run when the store
-indexed one flat array by (buffer x 18 + bank) x 18 + address. An address
-of 18 to 31 from bank j then reached the tiles of bank j + 1, and synthesis
-built each bank's decoders and read multiplexers over 64 words (160 in the
-hard plane) instead of 36 (90). Those parts kept the extra words, which is
-why they show 55,296 flip-flops where a bank holds 31,104. The part with
-one write and one read kept 98 words. The store now indexes its array as
-[buffer][bank][address], and the rows with two reads were run on it. In a
-trial run on the new store, the 3-write 1-read bank came to 79,637 cells,
-31,104 flip-flops and 1,944 clock gates, against 143,256 cells.
+The store writes tile by tile. Each tile merges, in port order, the ports
+whose buffer and address match it, starting from its own word. Written port
+by port instead, with the array indexed by each port's address, synthesis
+put a read multiplexer over the whole bank in front of every write port.
+That path set the worst ideal-clock slack of the plane's d bank at -62.0 ps
+and of the soft banks with two or three writes. Every row above is from the
+tile-by-tile store. The worst ideal-clock path of each bank part is now a
+read, from the address ports through the read multiplexer to the data
+ports. Its selects fan out to every bit of a tile, and synthesis leaves
+their buffering to layout.
 
 Taken together, the synthesized parts and the parameters give the window
 7,411,508 flip-flops against the architecture's 6.44 Mb, 15% over it:
@@ -403,10 +401,10 @@ total                                      7,411,508
 =========================================  ==========  ==============
 
 The copy pipelines are 186,792 at the first boundary, where slice 1 sends
-W_C as zero, and 280,104 at the second. The tile arrays come from the
-parameters because some bank parts carry the extra words above, and the
-read registers of the other slices because no other slice finished. The
-copy pipelines are 48% of the excess over 6.44 Mb, and the arrays
+W_C as zero, and 280,104 at the second. Every bank part holds the
+flip-flops that the parameters give for its tiles. The read registers of
+the other slices come from the parameters because no other slice finished.
+The copy pipelines are 48% of the excess over 6.44 Mb, and the arrays
 themselves 19%.
 
 Ports

@@ -53,28 +53,39 @@ module cyb_window_store
     end
   end
 
-  // A port that meets earlier ports on its tile writes their merge as well,
-  // because its write is the one that lands. The loops stay rolled in the
-  // simulator, where every pass copies a whole tile.
+  // Each tile merges the ports that address it and reads only its own word.
+  // Indexing the array by a port's address here would put a read multiplexer
+  // in front of every write. Matching the address first keeps the rolled
+  // loops short in the simulator.
   always_ff @(posedge clk_i) begin
     /*verilator unroll_disable*/
-    for (int unsigned slot = 0; slot < NUM_WRITES * NUM_BANKS; slot++) begin
-      int unsigned port;
-      int unsigned bank;
-      port = slot / NUM_BANKS;
-      bank = slot % NUM_BANKS;
-      if (wr_en[port][bank]) begin
-        tile_t next;
-        next = mem_q[wr_buf_i[port]][bank][wr_addr_i[port][bank]];
-        /*verilator unroll_disable*/
-        for (int unsigned other = 0; other <= port; other++) begin
-          if (wr_en[other][bank] && (wr_buf_i[other] == wr_buf_i[port])
-              && (wr_addr_i[other][bank] == wr_addr_i[port][bank])) begin
-            next = (next & ~wr_mask_i[other][bank])
-                | (wr_data_i[other][bank] & wr_mask_i[other][bank]);
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      /*verilator unroll_disable*/
+      for (int unsigned addr = 0; addr < NUM_ADDRS; addr++) begin
+        logic [NUM_WRITES-1:0] at_addr;
+        for (int unsigned port = 0; port < NUM_WRITES; port++) begin
+          at_addr[port] = wr_en[port][bank] && (wr_addr_i[port][bank] == addr_t'(addr));
+        end
+        if (at_addr != '0) begin
+          /*verilator unroll_disable*/
+          for (int unsigned buffer = 0; buffer < NUM_BUFS; buffer++) begin
+            logic [NUM_WRITES-1:0] hit;
+            for (int unsigned port = 0; port < NUM_WRITES; port++) begin
+              hit[port] = at_addr[port] && (wr_buf_i[port] == BUF_W'(buffer));
+            end
+            if (hit != '0) begin
+              tile_t next;
+              next = mem_q[buffer][bank][addr];
+              for (int unsigned port = 0; port < NUM_WRITES; port++) begin
+                if (hit[port]) begin
+                  next = (next & ~wr_mask_i[port][bank])
+                      | (wr_data_i[port][bank] & wr_mask_i[port][bank]);
+                end
+              end
+              mem_q[buffer][bank][addr] <= next;
+            end
           end
         end
-        mem_q[wr_buf_i[port]][bank][wr_addr_i[port][bank]] <= next;
       end
     end
   end
