@@ -23,53 +23,63 @@ module cyb_lrp_codeword
 
   localparam int unsigned LATENCY = D_SOFT_IN + D_LRP + D_LRP_SYND;
   localparam int unsigned SYND_DELAY = LATENCY - D_SOFT_IN;
-  localparam mag_t KNOWN_ZERO_MAG = mag_t'(LLR_LIMIT);
+  localparam int unsigned SOFT_W = MAG_W + 3;
 
   // Soft input, decision and reliability
 
-  mag_t [CW_LEN-1:0] mag_d;
-  logic [CW_LEN-1:0] hd_d;
-  mag_t [CW_LEN-1:0] mag_q         [LATENCY];
-  logic [CW_LEN-1:0] hd_q          [LATENCY];
-  logic              chain_start_q;
+  // r = (alpha W + 8) / 16 + L before its saturation lies within +-93, and
+  // the known zeros take +31. We register r and saturate it in the next tick,
+  // because the product waits for alpha from across the boundary and the
+  // tournament's first tick has time to spare.
+  typedef logic signed [SOFT_W-1:0] soft_t;
 
-  // This is soft_input() of the package, saturated and split into sign and
-  // magnitude. We form -sum beside sum from the complemented product, which
-  // keeps the negation off the end of the saturation.
-  function automatic logic [MAG_W:0] soft_split(input llr_t llr, input ext_t ext,
-                                                input alpha_t alpha);
+  soft_t [CW_LEN-1:0] soft_d;
+  soft_t [CW_LEN-1:0] soft_q;
+  mag_t  [CW_LEN-1:0] mag_d;
+  logic  [CW_LEN-1:0] hd_d;
+  mag_t  [CW_LEN-1:0] mag_q         [1:LATENCY-1];
+  logic  [CW_LEN-1:0] hd_q          [1:LATENCY-1];
+  logic               chain_start_q;
+
+  function automatic soft_t soft_sum(input llr_t llr, input ext_t ext, input alpha_t alpha);
     soft_sum_t prod;
-    soft_sum_t sum;
-    soft_sum_t neg;
-    logic      negative;
-    mag_t      mag;
-
     prod = soft_sum_t'(ext) * soft_sum_t'({1'b0, alpha});
-    sum = ((prod + soft_sum_t'(8)) >>> ALPHA_FRAC) + soft_sum_t'(llr);
-    neg = ((~prod + soft_sum_t'(8)) >>> ALPHA_FRAC) - soft_sum_t'(llr);
-    negative = sum < 0;
-    if (negative) mag = (neg > soft_sum_t'(LLR_LIMIT)) ? mag_t'(LLR_LIMIT) : mag_t'(neg);
-    else mag = (sum > soft_sum_t'(LLR_LIMIT)) ? mag_t'(LLR_LIMIT) : mag_t'(sum);
-    return {negative, mag};
+    return soft_t'(((prod + soft_sum_t'(8)) >>> ALPHA_FRAC) + soft_sum_t'(llr));
+  endfunction
+
+  function automatic mag_t soft_mag(input soft_t value);
+    soft_t size;
+    size = value[SOFT_W-1] ? -value : value;
+    return (size > soft_t'(LLR_LIMIT)) ? mag_t'(LLR_LIMIT) : mag_t'(size);
   endfunction
 
   always_comb begin
     for (int unsigned p = 0; p < CW_LEN; p++) begin
       if (chain_start_i && p < CW_HALF) begin
-        hd_d[p]  = 1'b0;
-        mag_d[p] = KNOWN_ZERO_MAG;
+        soft_d[p] = soft_t'(LLR_LIMIT);
       end else begin
-        {hd_d[p], mag_d[p]} = soft_split(llr_sat(llr_i[p]), ext_i[p], alpha_i);
+        soft_d[p] = soft_sum(llr_sat(llr_i[p]), ext_i[p], alpha_i);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    soft_q        <= soft_d;
+    chain_start_q <= chain_start_i;
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < CW_LEN; p++) begin
+      hd_d[p]  = soft_q[p][SOFT_W-1];
+      mag_d[p] = soft_mag(soft_q[p]);
     end
   end
 
   // Decisions and reliabilities wait for the tournament.
   always_ff @(posedge clk_i) begin
-    mag_q[0]      <= mag_d;
-    hd_q[0]       <= hd_d;
-    chain_start_q <= chain_start_i;
-    for (int unsigned t = 1; t < LATENCY; t++) begin
+    mag_q[1] <= mag_d;
+    hd_q[1]  <= hd_d;
+    for (int unsigned t = 2; t < LATENCY; t++) begin
       mag_q[t] <= mag_q[t-1];
       hd_q[t]  <= hd_q[t-1];
     end
@@ -84,7 +94,7 @@ module cyb_lrp_codeword
   synd_t synd_q [SYND_DELAY];
 
   cyb_synd432 u_synd (
-      .word_i(hd_q[0]),
+      .word_i(hd_d),
       .synd_o(synd_d)
   );
 
@@ -104,35 +114,47 @@ module cyb_lrp_codeword
 
   cyb_lrp_sort u_sort (
       .clk_i     (clk_i),
-      .mag_i     (mag_q[0]),
+      .mag_i     (mag_d),
       .excluded_i(excluded),
       .lrp_pos_o (sorted_pos)
   );
 
+  // The look-up of the locators shares the tournament's last tick, which
+  // holds one merge only, and the sort leaves that tick's register to us.
+  gf_t  [LRP_NUM-1:0] loc_d;
+  gf_t  [LRP_NUM-1:0] loc_q;
+  pos_t [LRP_NUM-1:0] pos_q;
+
+  for (genvar i = 0; i < LRP_NUM; i++) begin : g_locator
+    cyb_locator_rom u_rom (
+        .pos_i(sorted_pos[i]),
+        .loc_o(loc_d[i])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    loc_q <= loc_d;
+    pos_q <= sorted_pos;
+  end
+
   // LRP column syndromes
 
   for (genvar i = 0; i < LRP_NUM; i++) begin : g_lrp
-    gf_t   loc;
     gf_t   loc_sq;
     gf_t   loc_cube;
     synd_t column_d;
 
-    cyb_locator_rom u_rom (
-        .pos_i(sorted_pos[i]),
-        .loc_o(loc)
-    );
-
     // X^3 = X^2 X, X^5 = X^4 X, X^7 = (X^3)^2 X
-    assign loc_sq      = gf_sq(loc);
-    assign loc_cube    = gf_mul(loc_sq, loc);
-    assign column_d.s1 = loc;
+    assign loc_sq      = gf_sq(loc_q[i]);
+    assign loc_cube    = gf_mul(loc_sq, loc_q[i]);
+    assign column_d.s1 = loc_q[i];
     assign column_d.s3 = loc_cube;
-    assign column_d.s5 = gf_mul(gf_sq(loc_sq), loc);
-    assign column_d.s7 = gf_mul(gf_sq(loc_cube), loc);
+    assign column_d.s5 = gf_mul(gf_sq(loc_sq), loc_q[i]);
+    assign column_d.s7 = gf_mul(gf_sq(loc_cube), loc_q[i]);
 
     always_ff @(posedge clk_i) begin
       lrp_synd_o[i] <= column_d;
-      lrp_pos_o[i]  <= sorted_pos[i];
+      lrp_pos_o[i]  <= pos_q[i];
     end
   end
 
