@@ -132,7 +132,7 @@ listed beside it.
 |---|---|---|---|---|
 | `cyb_bch_lane` | 11,999 | 822 | +38.0 | +55.8 |
 | `cyb_hiho` | 326,388 | 67,157 | +29.0 | -71.7 |
-| `cyb_lrp_codeword` (one of 12 per soft stage) | 165,183 | 24,188 | +46.9 | -230.6 |
+| `cyb_lrp_codeword` (one of 12 per soft stage) | 160,778 | 25,719 | +45.6 | +100.9 |
 | `cyb_select_codeword`, 93 lanes (one of 12) | 571,872 | 18,837 | +1.0 | -79.2 |
 | `cyb_ingress` | 65,512 | 31,211 | +684.9 | +635.7 |
 | `cyb_egress` | 22,984 | 4,704 | +275.0 | +179.6 |
@@ -144,8 +144,9 @@ The worst ideal-clock path of each soft-stage unit:
 | Unit | Path | Arrival (ps) | Cause |
 |---|---|---|---|
 | `cyb_bch_lane` | `affine_q` to `system_low_q` (coefficient matrix and three elimination steps) | 1,936 | logic depth, met |
-| `cyb_lrp_codeword` | tournament level 0 to the register inside the level-2 merge (six compare levels) | 2,234 | logic depth |
+| `cyb_lrp_codeword` | `alpha_i` to `soft_q` (soft input, alpha times W with rounding) | 1,902 | met |
 | `cyb_select_codeword` | `result_i` to a lane's `lane_q` (LRP compare and reliability look-up of a correction) | 2,102 | unbuffered fan-out |
+| `cyb_hiho` | lane 7's `affine_q` to `system_low_q` (the lane's stage 4, as in `cyb_bch_lane`) | 2,075 | unbuffered fan-out; the lane alone meets by 67.5 ps |
 
 The window is synthesized by parts, with clock gates inferred from its
 per-tile write enables (`make synth-<part>`). A whole slice does not fit one
@@ -161,19 +162,20 @@ they add up.
 | `cyb_window_owner`, slices 2 and 3 (one of 2) | 22,488 | 3,240 | 648 | +0.1 | +112.6 |
 | `cyb_window_owner`, slice 4, two arrival ports | 31,513 | 3,240 | 648 | +3.2 | +88.7 |
 | `cyb_window_owner`, hard plane | 68,008 | 8,100 | 1,620 | +24.6 | +35.1 |
-| soft array bank, 1 write 1 read (one of 18) | 47,766 | 31,104 | 1,944 | +3.9 | +175.5 |
-| hard plane d bank, 6 writes 4 reads (one of 18) | 150,506 | 12,960 | 810 | +8.0 | -62.0 |
-| slice 4 L bank, 2 writes 2 reads, held port on 3 places (one of 18) | 67,575 | 31,104 | 1,944 | +3.8 | +97.9 |
-| slice 4 W bank, 3 writes 2 reads, held port on 3 places (one of 36) | 93,458 | 31,104 | 1,944 | +8.1 | -32.5 |
+| soft array bank, 1 write 1 read (one of 18) | 47,717 | 31,104 | 1,944 | +3.2 | +181.4 |
+| hard plane d bank, 6 writes 4 reads (one of 18) | 162,891 | 12,960 | 810 | +0.8 | +68.7 |
+| slice 4 L bank, 2 writes 2 reads, held port on 3 places (one of 18) | 67,497 | 31,104 | 1,944 | +15.6 | +87.4 |
+| slice 4 W bank, 3 writes 2 reads, held port on 3 places (one of 36) | 93,746 | 31,104 | 1,944 | +7.8 | -12.2 |
 
 Slice 4 takes the copy from slice 3 without a pipeline: 309 of its 324
 tiles land one tick after C3 reads them, and the other 15 wait in
 `cyb_window_hold` until the older block's R4 read has passed. The second
 write port of slice 4's arrays reaches only those 15 places, which is what
 makes the change smaller than the pipeline (`doc/window.rst`, "Direct copy
-into slice 4"). The other bank kinds of slices 1 to 3 and the plane's
-channel bank were synthesized before the tile array was indexed by bank.
-They met the layout estimate then and were not run again. The window holds
+into slice 4"). Every bank kind of the window was synthesized again with
+the store that writes tile by tile, and `doc/window.rst` lists them all.
+They all meet the layout estimate, and all but slice 4's W bank meet the
+ideal clock. The window holds
 7,411,508 flip-flops by synthesized parts and parameters, against the
 architecture's 6.44 Mb.
 
@@ -196,7 +198,7 @@ the flow adds.
 | `cyb_egress` | whole | 37,077 | +177.4 / 0 | +21.0 / 0 | +845.2 / 0 | +4.6 / 0 | 0 | 0 | proved |
 | `cyb_ingress` | whole | 129,121 | +763.0 / 0 | +11.0 / 0 | +807.1 / 0 | +7.1 / 0 | 0 | 0 | proved |
 | `cyb_select_codeword` | `LANES=2` | 58,863 | +374.1 / 0 | +7.1 / 0 | +928.1 / 0 | +6.5 / 0 | 0 | 0 | proved |
-| `cyb_window_store_bank` | 1 write 1 read, one buffer | 29,146 | +270.9 / 0 | +11.8 / 0 | +554.7 / 0 | +10.8 / 0 | 0 | 0 | proved, clock gates read as enables |
+| `cyb_window_store_bank` | 1 write 1 read, one buffer | 29,177 | +251.3 / 0 | +11.8 / 0 | +551.5 / 0 | +10.7 / 0 | 0 | 0 | proved, clock gates read as enables |
 
 The egress counts corrected bits per row as the group enters its read
 register. Counted over the whole group in one sum, its equivalence proof
@@ -266,14 +268,14 @@ Each line is a missed target, a failing test or a part not yet built.
 - Window tile clock gates are inferred by synthesis from the per-tile write
   enables, not instantiated through the clock-gate wrapper, because
   hand-instantiated gates per tile made the simulator model too large.
-- With ideal clocks the LRP finder slice is 231 ps, the selector slice
-  79 ps, the hard stage 72 ps, the hard plane's d bank 62 ps and slice 4's
-  W bank 32 ps short of 480 MHz (`make synth-<unit>`); the layout estimate
-  meets the clock in all of them, and the layouts that were made meet it at
-  both corners. The tournament needs 30 compare levels in its five ticks,
-  and six levels of about 350 ps do not fit one tick. Two pipelines of the
-  tournament were tried. The selector's shortfall is fan-out that
-  synthesis leaves unbuffered.
+- With ideal clocks the selector slice is 79 ps, the hard stage 72 ps and
+  slice 4's W bank 12 ps short of 480 MHz (`make synth-<unit>`). The
+  layout estimate meets the clock in all three, and the layouts that were
+  made meet it at both corners. Each worst path is fan-out that synthesis
+  leaves unbuffered: the selector's LRP compare, a read select of the bank,
+  and in the hard stage the lane's stage 4, which meets by 67.5 ps when the
+  lane is synthesized alone. Moving logic between the lane's stages only
+  moved the hard stage's negative paths.
 - Not laid out: `cyb_hiho`, whose lanes are laid out as `cyb_bch_lane` and
   whose rest is 326,000 cells with no parameter that reduces them;
   `cyb_lrp_codeword` (165,183 cells); the window parts other than one soft
