@@ -44,7 +44,10 @@ HARNESS_TESTS := \
 	top_apb_reset_mid_traffic top_apb_first_cycle top_registers \
 	top_apb_unmapped_writes top_apb_strobes top_irq_stage_cfg top_event_reset_loss \
 	top_reset_mid_output top_apb_reset_block_start top_sync_fill_starts top_epoch_wrap \
-	top_apb_reset_in_transfer top_long_gaps top_soak
+	top_apb_reset_in_transfer top_long_gaps top_soak \
+	top_commit_bs_gaps top_reset_first_access top_irq_cfg_timing top_event_rows \
+	top_hard_mix top_llr_extremes top_long_idle top_counter_reads_race \
+	top_status_event_edge top_irq_large_uncorr
 
 # Full-size cases (TP_LANES = 93), outside CI. The full-size build runs with
 # one job to bound its memory.

@@ -66,6 +66,8 @@ using ApbXferPtr = std::shared_ptr<ApbXfer>;
 class ApbDriver {
  public:
   ApbXferPtr push(const ApbXfer& xfer);
+  // queues a transfer whose handle the caller already holds
+  void enqueue(const ApbXferPtr& xfer) { queue_.push_back(xfer); }
   ApbXferPtr write(uint32_t addr, uint32_t data, uint8_t strb = 0xF);
   ApbXferPtr read(uint32_t addr);
   // transfer whose access phase starts in the given cycle

@@ -34,6 +34,18 @@ void test_epoch_wrap(const TestRun& run);
 void test_apb_reset_in_transfer(const TestRun& run);
 void test_long_gaps(const TestRun& run);
 
+// requests that meet, resets next to traffic, extreme inputs (top_corners.cpp)
+void test_commit_bs_gaps(const TestRun& run);
+void test_reset_first_access(const TestRun& run);
+void test_irq_cfg_timing(const TestRun& run);
+void test_event_rows(const TestRun& run);
+void test_hard_mix(const TestRun& run);
+void test_llr_extremes(const TestRun& run);
+void test_long_idle(const TestRun& run);
+void test_counter_reads_race(const TestRun& run);
+void test_status_event_edge(const TestRun& run);
+void test_irq_large_uncorr(const TestRun& run);
+
 // constrained-random soak (top_soak.cpp)
 void test_soak(const TestRun& run);
 void test_soak_resets(const TestRun& run);
