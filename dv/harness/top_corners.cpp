@@ -414,9 +414,9 @@ void test_irq_cfg_timing(const TestRun& run) {
   note("%zu rounds, UNCORR expected set in %d", rounds.size(), set_count);
 }
 
-// Misplaced block-starts at every row group and missing ones, with idle
-// cycles after the event, and a COMMIT, a racing read, clear or W1C, or a
-// datapath reset next to it
+// Misplaced block-starts at every row group, each with a COMMIT in its cycle,
+// and missing ones, with idle cycles after the event and a racing read,
+// clear, W1C or datapath reset next to it
 void test_event_rows(const TestRun& run) {
   auto bench = make_bench(run);
   Rng rng(run.seed + 331);
@@ -426,13 +426,14 @@ void test_event_rows(const TestRun& run) {
   struct Event {
     Beat beat;
     int action;
+    int group;  // row group of a misplaced block-start, 0 for a missing one
   };
   std::vector<Event> events;
   for (int g = 1; g < kGroups; g++) {
     push_groups(*bench, bench->make_block(), 0, g - 1);
     Beat misplaced = junk_beat(rng, true);
     bench->source().push_beat(misplaced);
-    events.push_back({misplaced, g % 7});
+    events.push_back({misplaced, g % 7, g});
     bench->source().push_idle(g % 4);
     for (int filler = g + 1; filler < kGroups; filler++) {
       bench->source().push_beat(junk_beat(rng, filler == 13 && g % 3 == 0));
@@ -443,7 +444,7 @@ void test_event_rows(const TestRun& run) {
     // and a missing block-start after the second block
     Beat missing = junk_beat(rng, false);
     bench->source().push_beat(missing);
-    events.push_back({missing, (g + 3) % 7});
+    events.push_back({missing, (g + 3) % 7, 0});
     bench->source().push_idle((g + 1) % 4);
     bench->encoder().restart();
     bench->send_new(2);
@@ -457,12 +458,24 @@ void test_event_rows(const TestRun& run) {
   bench->before_cycle = [&](Bench& b) {
     b.set_rst_n(!(reset_at >= 0 && int64_t(b.now()) >= reset_at && int64_t(b.now()) < reset_at + 2));
     if (next < events.size()) {
-      const Offer& offer = b.source().peek(2);
+      const Offer& offer = b.source().peek(10);
       const Event& event = events[next];
       if (offer.valid && offer.beat.junk == event.beat.junk &&
           offer.beat.block_start == event.beat.block_start) {
-        const uint64_t c = b.now() + 2;
-        const int counter = event.beat.block_start ? kCntMisplaced : kCntMissing;
+        const uint64_t c = b.now() + 10;
+        const bool misplaced = event.group > 0;
+        const int counter = misplaced ? kCntMisplaced : kCntMissing;
+
+        // a new shadow set, committed on every misplaced block-start
+        const int stage = rng.range(0, cyb::kNumSoft - 1);
+        bus.write(c - 6, kRegSoft1 + 4u * uint32_t(stage),
+                  soft_word(rng.range(1, run.tp_lanes), rng.range(0, 31), rng.range(0, 31)));
+        bus.write(c - 3, kRegBypass, uint32_t(next % 2));
+        if (misplaced && event.action != 0) bus.write(c, kRegCommit, 1);
+        if (misplaced && event.group % 3 == 0 && event.action != 6) {
+          reset_at = int64_t(c) + 1;
+          resets++;
+        }
         switch (event.action) {
           case 0:
             bus.write(c, kRegCommit, 1);
