@@ -47,7 +47,7 @@ HARNESS_TESTS := \
 	top_apb_reset_in_transfer top_long_gaps top_soak \
 	top_commit_bs_gaps top_reset_first_access top_irq_cfg_timing top_event_rows \
 	top_hard_mix top_llr_extremes top_long_idle top_counter_reads_race \
-	top_status_event_edge top_irq_large_uncorr
+	top_status_event_edge top_irq_large_uncorr top_valid_in_reset
 
 # Full-size cases (TP_LANES = 93), outside CI. The full-size build runs with
 # one job to bound its memory.

@@ -221,6 +221,12 @@ void Bench::cycle() {
     if (taken) source_.pop();
   } else {
     fill_junk(in);
+    if (options_.valid_in_reset && !ready) {
+      // always a block-start in the last cycle of the datapath reset
+      const bool last = rst_history_.size() >= 2 && !rst_history_[1] && rst_history_[0];
+      in.in_valid = true;
+      in.in_block_start = last || rng_.chance(0.5);
+    }
     source_.pop();
   }
 

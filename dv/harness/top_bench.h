@@ -75,6 +75,7 @@ struct BenchOptions {
   bool clean = false;  // noise-free LLRs of clean_magnitude
   int clean_magnitude = 20;
   bool random_init = false;  // random two-state initial state, seeded
+  bool valid_in_reset = false;  // junk rows with in_valid_i high while ready_o is low
 };
 
 struct RxBlock {

@@ -930,3 +930,38 @@ void test_irq_large_uncorr(const TestRun& run) {
 }
 
 }  // namespace top
+
+namespace top {
+
+// Rows and block-starts offered while ready_o is low, a block-start always
+// in the last cycle of the datapath reset, and withdrawn before it ends
+void test_valid_in_reset(const TestRun& run) {
+  BenchOptions options;
+  options.valid_in_reset = true;
+  auto bench = make_bench(run, options);
+  const int lengths[] = {1, 2, 3, 5};
+  const int idles[] = {0, 1, 0, 2};
+  std::vector<uint64_t> firsts;
+  for (int round = 0; round < 4; round++) {
+    bench->send_new(kFlushBlocks + 2);
+    bench->run_until([&] { return bench->source().drained(); }, 4000, "input drained");
+    bench->run(3);
+    bench->set_rst_n(false);
+    bench->run(uint64_t(lengths[round]));
+    bench->set_rst_n(true);
+    bench->run(2);
+    bench->run_until([&] { return bench->last_out().ready; }, 16, "ready after reset");
+    require(bench->tracker().slots() == 0, "a block was accepted while ready_o was low");
+    bench->source().push_idle(idles[round]);
+    firsts.push_back(bench->now() + uint64_t(idles[round]));
+  }
+  bench->send_new(3);
+  bench->send_flush();
+  bench->finish();
+  require(bench->tracker().slots() > 0 && bench->tracker().slot(0).start_cycle == firsts.back(),
+          "the first block after the last reset was not accepted where planned");
+  note("%zu blocks out across %zu resets with valid input while ready_o was low",
+       bench->rx().size(), firsts.size());
+}
+
+}  // namespace top

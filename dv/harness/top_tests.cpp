@@ -1434,6 +1434,7 @@ const std::vector<TestCase>& test_cases() {
       {"top_counter_reads_race", false, test_counter_reads_race},
       {"top_status_event_edge", false, test_status_event_edge},
       {"top_irq_large_uncorr", false, test_irq_large_uncorr},
+      {"top_valid_in_reset", false, test_valid_in_reset},
       {"top_soak", false, test_soak},
       {"top_soak_resets", true, test_soak_resets},
       {"top_commit_1000", true, test_commit_1000},

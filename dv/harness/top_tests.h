@@ -45,6 +45,7 @@ void test_long_idle(const TestRun& run);
 void test_counter_reads_race(const TestRun& run);
 void test_status_event_edge(const TestRun& run);
 void test_irq_large_uncorr(const TestRun& run);
+void test_valid_in_reset(const TestRun& run);
 
 // constrained-random soak (top_soak.cpp)
 void test_soak(const TestRun& run);
