@@ -387,7 +387,8 @@ void test_irq_cfg_timing(const TestRun& run) {
       if (candidate.slot.block == bad[r]) block = &candidate;
     }
     require(block != nullptr && block->status_cycle == status_cycles[r],
-            "round " + std::to_string(r) + ": the failing block's status word was not where planned");
+            "round " + std::to_string(r) +
+                ": the failing block's status word was not where planned");
     // every status word between the clear and the read, against IRQ_CFG of its cycle
     const Round& round = rounds[r];
     const int64_t changed = int64_t(status_cycles[r]) + round.offset;
@@ -456,7 +457,8 @@ void test_event_rows(const TestRun& run) {
   int resets = 0;
   int64_t reset_at = -1;
   bench->before_cycle = [&](Bench& b) {
-    b.set_rst_n(!(reset_at >= 0 && int64_t(b.now()) >= reset_at && int64_t(b.now()) < reset_at + 2));
+    const int64_t now = int64_t(b.now());
+    b.set_rst_n(!(reset_at >= 0 && now >= reset_at && now < reset_at + 2));
     if (next < events.size()) {
       const Offer& offer = b.source().peek(10);
       const Event& event = events[next];
@@ -733,9 +735,6 @@ void test_counter_reads_race(const TestRun& run) {
   note("%d LO reads in status-word cycles", raced);
 }
 
-}  // namespace top
-
-namespace top {
 
 // A failing block's status word and a misplaced block-start counted at one
 // edge, with a W1C, CNT_CLEAR, LO read or IRQ_CFG write in the same cycle
@@ -840,7 +839,8 @@ void test_status_event_edge(const TestRun& run) {
     require(!is_flagged(block->status) && block->status.uncorr[0] > 0,
             name + ": the status word is flagged or has no stage-1 failure");
     require(round.irq_status && round.irq_status->done && round.irq_status->rdata == 3,
-            name + ": IRQ_STATUS " + hex(round.irq_status->rdata) + " after both causes, expected 0x3");
+            name + ": IRQ_STATUS " + hex(round.irq_status->rdata) +
+                " after both causes, expected 0x3");
     if (round.action == kClear) {
       require(round.counts[0]->rdata == block->status.uncorr[0] && round.counts[1]->rdata == 1 &&
                   round.counts[2]->rdata == 1,
@@ -908,7 +908,8 @@ void test_irq_large_uncorr(const TestRun& run) {
     const int threshold = int(configs[r] >> 8);
     bool want = false;
     for (const RxBlock& block : bench->rx()) {
-      if (block.status_cycle < status_cycles[r] - 61 || block.status_cycle >= status_cycles[r] + 60) {
+      if (block.status_cycle < status_cycles[r] - 61 ||
+          block.status_cycle >= status_cycles[r] + 60) {
         continue;
       }
       largest = std::max(largest, int(block.status.uncorr[stage - 1]));
@@ -929,9 +930,6 @@ void test_irq_large_uncorr(const TestRun& run) {
        set_count, largest);
 }
 
-}  // namespace top
-
-namespace top {
 
 // Rows and block-starts offered while ready_o is low, a block-start always
 // in the last cycle of the datapath reset, and withdrawn before it ends
