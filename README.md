@@ -211,17 +211,21 @@ four-state simulator from X, and each leaves reset with every control
 output known (`make pnr-netlist`, `dv/netlist/README.rst`): `cyb_ctrl`; the
 ingress, descriptor ring and egress together; the lane; both hard stages;
 and the soft stage at 4 lanes, composed of separately synthesized parts
-(3,775,679 cells). No netlist of the top was simulated, because the top at
-TP_LANES = 4 is at least 19.7 million cells, which needs about 70 GB to
+(3,719,843 cells). No netlist of the top was simulated, because the top at
+TP_LANES = 4 is at least 19.3 million cells, which needs about 70 GB to
 synthesize.
 
 Verification in CI: unit tests of the lane, lane array, hard stage
 (including the anchor guard on random pairs and on a staircase of error
 patterns), soft stage (16 lanes), ingress with ring and egress, and
-register block; the model's own checks and the galois check; 49 top-level
+register block; the model's own checks and the galois check; 60 top-level
 tests at TP_LANES = 4 that compare every output pin with the model every
 cycle (`make test`). They include APB strobes and the register map,
-resets at each of the 18 phases of a slot, resets mid-output, and a seeded
+resets at each of the 18 phases of a slot, resets mid-output, each reset
+alone with an access in its first free cycle, requests that meet in one
+cycle (a COMMIT within three cycles of a block-start with gaps around it,
+a status word and a block-start event at one edge, a counter read in its
+increment cycle), 6,000 idle cycles in each ingress state, and a seeded
 soak of every in-service change over 200 blocks (`top_soak`). Under 35%
 random input gaps the latency is 578 to 697 cycles and always 214 ticks,
 with the same output as at full rate (`top_random_gaps`). Line, branch and
@@ -278,7 +282,7 @@ Each line is a missed target, a failing test or a part not yet built.
   moved the hard stage's negative paths.
 - Not laid out: `cyb_hiho`, whose lanes are laid out as `cyb_bch_lane` and
   whose rest is 326,000 cells with no parameter that reduces them;
-  `cyb_lrp_codeword` (165,183 cells); the window parts other than one soft
+  `cyb_lrp_codeword` (160,778 cells); the window parts other than one soft
   bank with one buffer; the soft stage and the top.
 - Mutant row 22 (`cyb_window_hard.sv`, the stage-4 row write enable stuck
   on) survives every top-level test, and it has neither a new test nor a
