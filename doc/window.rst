@@ -41,6 +41,12 @@ block, so a write that reaches storage already handed to another block is
 dropped. In correct operation no write is ever dropped this way, and an
 assertion says so.
 
+The top clears the write enables of an aborted pair, so no write-back or
+stage-3 update ever reaches a block that was aborted or has left. The hard
+plane asserts this for every update and flip it is given. An aborted
+block's plane is never read by the egress, so a stray write there would
+show at no port, and the assertion is what catches it.
+
 Every tile has its own write enable, and the storage arrays are written so
 that synthesis turns each enable into the tile's clock gate. We do not
 instantiate the clock-gate wrapper per tile: each of the 10,400 wrappers

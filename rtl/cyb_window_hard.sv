@@ -317,6 +317,7 @@ module cyb_window_hard
   logic [ NUM_BANKS-1:0]                late_read;
   logic [  NumReads-1:0]                read_valid;
   logic [NumLookups-1:0][NUM_BANKS-1:0] write_leaving;
+  logic [NumLookups-1:0][NUM_BANKS-1:0] write_dead;
 
   assign read_valid = {egress_ctl_i.valid, ctl5_i.valid, ctl5_i.valid, ctl4_i.valid};
 
@@ -329,6 +330,8 @@ module cyb_window_hard
         write_foreign[port-1][bank] = wr_valid[port] && (wr_mask[port][bank] != '0)
             && !look_ok[port-1][bank];
         write_leaving[port-1][bank] = wr_valid[port] && look_leaving[port-1][bank];
+        write_dead[port-1][bank] = wr_valid[port] && (wr_mask[port][bank] != '0)
+            && !live_i[wr_tag[port]];
       end
       for (int unsigned read = 1; read < NumReads; read++) begin
         for (int unsigned port = 0; port < 2; port++) begin
@@ -346,6 +349,7 @@ module cyb_window_hard
   `CYB_ASSERT(WriteOwnedTile, write_foreign == '0, clk_i, rst_ni)
   `CYB_ASSERT(EgressReadsOwnBlock, egress_ctl_i.valid |-> egress_foreign == '0, clk_i, rst_ni)
   `CYB_ASSERT(NoWriteAtEgressRead, write_leaving == '0, clk_i, rst_ni)
+  `CYB_ASSERT(WriteLiveBlock, write_dead == '0, clk_i, rst_ni)
   `CYB_ASSERT(OnlyC4ReadsLandingCopy, late_read == '0, clk_i, rst_ni)
   `CYB_ASSERT(Stage4FlipsInItsTicks, wb4_row_en_i |-> wb4_ctl_i.valid, clk_i, rst_ni)
   `CYB_ASSERT(Stage5FlipsInItsTicks, wb5_row_en_i |-> wb5_ctl_i.valid, clk_i, rst_ni)

@@ -162,6 +162,21 @@ module cyb_formal_plane
   assign wb5_row_en = valid[Flip5Source] && row_en5_i;
   assign wb5_col_en = wb5_row_en && col_en5_i && older_block[Flip5Source];
 
+  // A block is live from its first tick until the egress has read its last
+  // row group, as the ring keeps it. Every slot here holds a whole block.
+  logic [RING_DEPTH-1:0] live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+    end else begin
+      if (valid[Base] && (group[Base] == '0)) live_q[tag[Base]] <= 1'b1;
+      if (valid[EgressSource] && (group[EgressSource] == group_t'(NUM_GROUPS - 1))) begin
+        live_q[tag[EgressSource]] <= 1'b0;
+      end
+    end
+  end
+
   half_bit_t dec_col4;
   ctl_t      rd_ctl5;
   bit_port_t dec5;
@@ -173,7 +188,7 @@ module cyb_formal_plane
       .rst_ni        (rst_ni),
       .copy_i        (copy),
       .update_i      (update),
-      .live_i        ('0),
+      .live_i        (live_q),
       .ctl4_i        (read4_ctl),
       .dec_col4_o    (dec_col4),
       .ctl5_i        (read5_ctl),
