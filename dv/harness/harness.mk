@@ -109,7 +109,7 @@ $(HARNESS_TESTS): %: $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top
 # first test that fails. A test fails by its own FAIL line or by an assertion;
 # any other exit stops the set without a verdict.
 HARNESS_WINDOW_SET := top_full_rate top_random_gaps top_reset_mid_window top_c3_late_update \
-	top_finding1_stage5_on top_hard_toggle top_flush_encoded
+	top_finding1_stage5_on top_hard_toggle top_flush_encoded top_sync_misplaced
 
 top_window_set: $(HARNESS_BUILD)/tp4/Vcyb_sdfec_top
 	@for name in $(HARNESS_WINDOW_SET); do \
