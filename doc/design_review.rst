@@ -283,9 +283,13 @@ on the gated tick clock.
      - No run shows that the tests catch the W_R ports swapped, so that the
        copy wins over a row write at delta = 1.
      - Low
-     - Not run. Every block has 15 tiles at delta = 1 and the tests compare
-       every output bit, so a swap is likely caught, but this is not shown.
-     - none
+     - Run on a copy of the RTL as a deliberate test bug. The row write at
+       delta = 1 was dropped (``row_delta(prev_group, bank) > 1`` in
+       ``cyb_window_last``), which leaves exactly what a copy win leaves,
+       and the swap of ports 0 and 2 of the W_R array gave the same
+       results. Ten of the 49 top-level tests fail on it, among them
+       ``top_sync_misplaced``, which ``top_window_set`` now runs.
+     - ``top_window_set`` on the mutated copy
    * - 6
      - ``doc/window.rst`` described a window data testbench that is not in
        the repository.

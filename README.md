@@ -231,9 +231,11 @@ random input gaps the latency is 578 to 697 cycles and always 214 ticks,
 with the same output as at full rate (`top_random_gaps`). Line, branch and
 cover-point coverage from the unit tests and the top-level tests
 (`make coverage`, `dv/coverage/README.rst`). The mutant table holds 30 rows
-drawn over all eight units (`make mutants`, `dv/mutants/mutants.tsv`): 25
-killed, 2 proved equivalent (`make mutant-proofs`), 2 waived as invisible
-at the ports, and 1 survivor, listed below. Sixteen formal checks of
+drawn over all eight units (`make mutants`, `dv/mutants/mutants.tsv`): 26
+killed, 2 proved equivalent (`make mutant-proofs`) and 2 waived as
+invisible at the ports. Row 22, whose writes land only in the plane of an
+aborted block and never reach a port, is caught by the hard plane's check
+that every write belongs to a live block (`WriteLiveBlock`). Sixteen formal checks of
 delivery order, epochs, window write budgets, the slice-4 arrival schedule
 and hard-plane read hazards, at the full control geometry with the data
 tied to zero, each also run as SVA in the simulator (`make formal`,
@@ -284,13 +286,6 @@ Each line is a missed target, a failing test or a part not yet built.
   whose rest is 326,000 cells with no parameter that reduces them;
   `cyb_lrp_codeword` (160,778 cells); the window parts other than one soft
   bank with one buffer; the soft stage and the top.
-- Mutant row 22 (`cyb_window_hard.sv`, the stage-4 row write enable stuck
-  on) survives every top-level test, and it has neither a new test nor a
-  proof. Its writes land only in the plane of an aborted block, which never
-  leaves, so no port shows it; both waivers are already taken by rows 15
-  and 21. It is listed in `dv/known_failures.txt`. The review of the direct
-  copy also asked for a mutant with slice 4's row-write ports swapped,
-  which was not run.
 - The full-size set and the full lint pass at TP_LANES = 93 stay outside CI
   (the build alone takes 18 minutes), and the full lint pass at 93 has not
   been run.
