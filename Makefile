@@ -67,7 +67,7 @@ define run_group
 	@$(RUN_CHECK) --sum $(1)
 endef
 
-.PHONY: lint test elab synth format
+.PHONY: lint lint-full-size test elab synth format
 .PHONY: correction model coverage formal pnr pnr-table mutants mutant-proofs tool-versions clean
 
 # ---------------------------------------------------------------------------
@@ -108,10 +108,14 @@ lint-verilator-tp%:
 # The full lint pass reads the hierarchical blocks apart only when it also
 # writes code, so it runs with --cc and no build. The blocks' own runs do
 # not see the file list's include folder, hence the absolute -I. It takes
-# about 90 s and 1.2 GB at TP_LANES = 4 and has not been run at 93.
+# about 90 s and 1.2 GB at TP_LANES = 4. At 93 it runs outside CI, in
+# make lint-full-size.
+LINT_GROUP ?= lint
+LINT_FULL_TIMEOUT ?= $(LINT_TIMEOUT)
+
 lint-verilator-full-tp%:
 	@mkdir -p $(FLOW_DIR)/lint/$@
-	@$(RUN_CHECK) --files $(SIM_LIST) --timeout $(LINT_TIMEOUT) lint $@ -- \
+	@$(RUN_CHECK) --files $(SIM_LIST) --timeout $(LINT_FULL_TIMEOUT) $(LINT_GROUP) $@ -- \
 	  $(VERILATOR) --cc -Wall --hierarchical --Mdir $(FLOW_DIR)/lint/$@ $(WAIVERS) \
 	  dv/harness/harness.vlt -I$(abspath $(RTL_DIR)) --top-module $(TOP) -GTP_LANES=$* \
 	  -F $(SIM_LIST)
@@ -130,6 +134,13 @@ lint-slang-cyb_%:
 	@$(RUN_CHECK) --timeout $(LINT_TIMEOUT) lint $@ -- \
 	  $(SLANG_LINT) --top cyb_$* -I $(RTL_DIR) $(PKG_FILES) \
 	  $(RTL_DIR)/cyb_$*.sv -y $(RTL_DIR) --libext .sv
+
+# full lint pass at full size, outside CI
+lint-full-size:
+	@rm -rf $(CHECK_DIR)/$@
+	-@CHECK_KEEP_GOING=1 $(MAKE) --no-print-directory LINT_GROUP=$@ \
+	  LINT_FULL_TIMEOUT=$(HARNESS_LONG_TIMEOUT) lint-verilator-full-tp93
+	@$(RUN_CHECK) --sum $@
 
 format:
 	$(VERIBLE_FORMAT) --inplace $(SV_SOURCES)
