@@ -9,7 +9,8 @@ COV_DATA := $(COV_BUILD)/data
 COV_REPORT := $(COV_BUILD)/report
 COV_SCRIPT := $(COV_SRC)/coverage_report.py
 COV_EXCLUSIONS := $(COV_SRC)/exclusions.txt
-COV_FLAGS := --coverage-line --coverage-user -CFLAGS -I$(abspath $(COV_SRC))
+COV_CONFIG := $(COV_SRC)/coverage.vlt
+COV_FLAGS := --coverage-line --coverage-user -CFLAGS -I$(abspath $(COV_SRC)) $(COV_CONFIG)
 
 # cover point modules, each bound into its unit
 cov_binds = $(addprefix $(COV_SRC)/,$(addsuffix _cover.sv,$(1)))
@@ -32,7 +33,7 @@ ifeq ($(COVERAGE_TOP),on)
 HARNESS_COVERAGE_FLAGS_tp4 = $(COV_FLAGS) $(COV_BINDS_TOP)
 HARNESS_COVERAGE_ENV = mkdir -p $(COV_DATA) && rm -f $(COV_DATA)/cov_$@.*.dat && \
 	CYB_COVERAGE_PREFIX=$(abspath $(COV_DATA))/cov_$@
-$(HARNESS_BUILD)/tp4/verilated.stamp: $(COV_BINDS_TOP) $(COV_SRC)/coverage_dump.h
+$(HARNESS_BUILD)/tp4/verilated.stamp: $(COV_BINDS_TOP) $(COV_SRC)/coverage_dump.h $(COV_CONFIG)
 endif
 
 # A test's data from make test is reused when it is newer than the build and
@@ -59,7 +60,7 @@ cov_timed = /usr/bin/time -v -o $(1)/build.time
 
 COV_CTRL := $(COV_BUILD)/ctrl/sim
 $(COV_CTRL): $(CTRL_RTL) $(CTRL_DIR)/ctrl_bench.sv $(CTRL_DIR)/tb_cyb_ctrl.sv \
-    $(call cov_binds,cyb_ctrl)
+    $(call cov_binds,cyb_ctrl) $(COV_CONFIG)
 	@mkdir -p $(@D)
 	@$(call cov_timed,$(@D)) $(COV_VERILATOR) --binary --timing --timescale 1ns/1ps \
 	  -I$(CTRL_DIR) -GTP_LANES=93 --top-module tb_cyb_ctrl --Mdir $(@D)/obj -o $(abspath $@) \
@@ -67,7 +68,7 @@ $(COV_CTRL): $(CTRL_RTL) $(CTRL_DIR)/ctrl_bench.sv $(CTRL_DIR)/tb_cyb_ctrl.sv \
 	  $(call cov_binds,cyb_ctrl) $(call cov_build_log,$(@D))
 
 COV_FRONT := $(COV_BUILD)/front/sim
-$(COV_FRONT): $(FRONT_SOURCES) $(call cov_binds,cyb_ingress)
+$(COV_FRONT): $(FRONT_SOURCES) $(call cov_binds,cyb_ingress) $(COV_CONFIG)
 	@mkdir -p $(@D)
 	@$(call cov_timed,$(@D)) $(COV_VERILATOR) --binary --timing --top-module tb_front \
 	  -CFLAGS -O2 --Mdir $(@D)/obj -o $(abspath $@) $(FRONT_SOURCES) \
@@ -75,7 +76,7 @@ $(COV_FRONT): $(FRONT_SOURCES) $(call cov_binds,cyb_ingress)
 
 COV_HIHO := $(COV_BUILD)/hiho/sim
 $(COV_HIHO): $(HIHO_RTL) $(HIHO_SRC)/tb_hiho.sv $(HIHO_SRC)/tb_hiho.cpp $(MODEL_LIB) \
-    $(call cov_binds,cyb_hiho) $(COV_SRC)/coverage_dump.h
+    $(call cov_binds,cyb_hiho) $(COV_SRC)/coverage_dump.h $(COV_CONFIG)
 	@mkdir -p $(@D)
 	@$(call cov_timed,$(@D)) $(COV_VERILATOR) --cc --exe --build --top-module tb_hiho -GSTAGE=0 \
 	  -CFLAGS "-O0 -std=c++17 -I$(abspath dv/model)" -LDFLAGS "$(abspath $(MODEL_LIB))" \
@@ -84,7 +85,8 @@ $(COV_HIHO): $(HIHO_RTL) $(HIHO_SRC)/tb_hiho.sv $(HIHO_SRC)/tb_hiho.cpp $(MODEL_
 	  $(abspath $(HIHO_SRC)/tb_hiho.cpp) $(call cov_build_log,$(@D))
 
 COV_LANE := $(COV_BUILD)/lane/sim
-$(COV_LANE): $(BCH_RTL) $(BCH_TB)/tb_bch_lane.cpp $(BCH_DEPS) $(COV_SRC)/coverage_dump.h
+$(COV_LANE): $(BCH_RTL) $(BCH_TB)/tb_bch_lane.cpp $(BCH_DEPS) $(COV_SRC)/coverage_dump.h \
+    $(COV_CONFIG)
 	@mkdir -p $(@D)
 	@$(call cov_timed,$(@D)) $(COV_VERILATOR) --cc --exe --build --top-module cyb_bch_lane \
 	  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/model) -I$(abspath $(BCH_TB))" \
