@@ -109,13 +109,13 @@ lint-verilator-tp%:
 # writes code, so it runs with --cc and no build. The blocks' own runs do
 # not see the file list's include folder, hence the absolute -I. It takes
 # about 90 s and 1.2 GB at TP_LANES = 4. At 93 it runs outside CI, in
-# make lint-full-size.
+# make lint-full-size, and takes about 3 minutes, with 2.2 GB for the top's
+# own run and 3.3 GB in all while that run and its parent are both alive.
 LINT_GROUP ?= lint
-LINT_FULL_TIMEOUT ?= $(LINT_TIMEOUT)
 
 lint-verilator-full-tp%:
 	@mkdir -p $(FLOW_DIR)/lint/$@
-	@$(RUN_CHECK) --files $(SIM_LIST) --timeout $(LINT_FULL_TIMEOUT) $(LINT_GROUP) $@ -- \
+	@$(RUN_CHECK) --files $(SIM_LIST) --timeout $(LINT_TIMEOUT) $(LINT_GROUP) $@ -- \
 	  $(VERILATOR) --cc -Wall --hierarchical --Mdir $(FLOW_DIR)/lint/$@ $(WAIVERS) \
 	  dv/harness/harness.vlt -I$(abspath $(RTL_DIR)) --top-module $(TOP) -GTP_LANES=$* \
 	  -F $(SIM_LIST)
@@ -138,8 +138,7 @@ lint-slang-cyb_%:
 # full lint pass at full size, outside CI
 lint-full-size:
 	@rm -rf $(CHECK_DIR)/$@
-	-@CHECK_KEEP_GOING=1 $(MAKE) --no-print-directory LINT_GROUP=$@ \
-	  LINT_FULL_TIMEOUT=$(HARNESS_LONG_TIMEOUT) lint-verilator-full-tp93
+	-@CHECK_KEEP_GOING=1 $(MAKE) --no-print-directory LINT_GROUP=$@ lint-verilator-full-tp93
 	@$(RUN_CHECK) --sum $@
 
 format:
