@@ -67,7 +67,7 @@ define run_group
 	@$(RUN_CHECK) --sum $(1)
 endef
 
-.PHONY: lint lint-full-size test elab synth format
+.PHONY: lint test elab synth format
 .PHONY: correction model coverage formal pnr pnr-table mutants mutant-proofs tool-versions clean
 
 # ---------------------------------------------------------------------------
@@ -90,7 +90,7 @@ SLANG_LINT := $(SLANG) -q -Wextra -Werror -Wno-case-redundant-default
 LINT_CHECKS := lint-format
 LINT_CHECKS += $(foreach b,$(TOP_BUILDS),lint-verilator-$(b) lint-slang-$(b))
 LINT_CHECKS += $(foreach u,$(LINT_UNITS),lint-verilator-$(u) lint-slang-$(u))
-LINT_CHECKS += $(if $(LINT_UNITS),,lint-verilator-full-tp4)
+LINT_CHECKS += $(if $(LINT_UNITS),,lint-verilator-full-tp4 lint-verilator-full-tp93)
 
 lint:
 	$(call run_group,lint,$(LINT_CHECKS),$(JOBS))
@@ -108,14 +108,13 @@ lint-verilator-tp%:
 # The full lint pass reads the hierarchical blocks apart only when it also
 # writes code, so it runs with --cc and no build. The blocks' own runs do
 # not see the file list's include folder, hence the absolute -I. It takes
-# about 90 s and 1.2 GB at TP_LANES = 4. At 93 it runs outside CI, in
-# make lint-full-size, and takes about 3 minutes, with 2.2 GB for the top's
-# own run and 3.3 GB in all while that run and its parent are both alive.
-LINT_GROUP ?= lint
+# about 90 s and 1.2 GB at TP_LANES = 4, and about 3 minutes at 93, with
+# 2.2 GB for the top's own run and 3.3 GB in all while that run and its
+# parent are both alive.
 
 lint-verilator-full-tp%:
 	@mkdir -p $(FLOW_DIR)/lint/$@
-	@$(RUN_CHECK) --files $(SIM_LIST) --timeout $(LINT_TIMEOUT) $(LINT_GROUP) $@ -- \
+	@$(RUN_CHECK) --files $(SIM_LIST) --timeout $(LINT_TIMEOUT) lint $@ -- \
 	  $(VERILATOR) --cc -Wall --hierarchical --Mdir $(FLOW_DIR)/lint/$@ $(WAIVERS) \
 	  dv/harness/harness.vlt -I$(abspath $(RTL_DIR)) --top-module $(TOP) -GTP_LANES=$* \
 	  -F $(SIM_LIST)
@@ -134,12 +133,6 @@ lint-slang-cyb_%:
 	@$(RUN_CHECK) --timeout $(LINT_TIMEOUT) lint $@ -- \
 	  $(SLANG_LINT) --top cyb_$* -I $(RTL_DIR) $(PKG_FILES) \
 	  $(RTL_DIR)/cyb_$*.sv -y $(RTL_DIR) --libext .sv
-
-# full lint pass at full size, outside CI
-lint-full-size:
-	@rm -rf $(CHECK_DIR)/$@
-	-@CHECK_KEEP_GOING=1 $(MAKE) --no-print-directory LINT_GROUP=$@ lint-verilator-full-tp93
-	@$(RUN_CHECK) --sum $@
 
 format:
 	$(VERIBLE_FORMAT) --inplace $(SV_SOURCES)

@@ -401,16 +401,6 @@ package cyb_pkg;
   localparam int unsigned SOFT_SUM_W = EXT_W + ALPHA_W + 2;
   typedef logic signed [SOFT_SUM_W-1:0] soft_sum_t;
 
-  function automatic llr_t soft_input(input llr_t llr, input ext_t ext, input alpha_t alpha);
-    soft_sum_t prod;
-    soft_sum_t sum;
-    prod = soft_sum_t'(ext) * soft_sum_t'({1'b0, alpha});
-    sum  = ((prod + soft_sum_t'(8)) >>> ALPHA_FRAC) + soft_sum_t'(llr);
-    if (sum > soft_sum_t'(LLR_LIMIT)) return llr_t'(LLR_LIMIT);
-    if (sum < soft_sum_t'(-LLR_LIMIT)) return llr_t'(-LLR_LIMIT);
-    return llr_t'(sum);
-  endfunction
-
   // input saturation: -32 reads as -31
   function automatic llr_t llr_sat(input llr_t llr);
     return (llr == llr_t'(-32)) ? llr_t'(-LLR_LIMIT) : llr;

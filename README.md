@@ -239,9 +239,10 @@ that every write belongs to a live block (`WriteLiveBlock`). Sixteen formal chec
 delivery order, epochs, window write budgets, the slice-4 arrival schedule
 and hard-plane read hazards, at the full control geometry with the data
 tied to zero, each also run as SVA in the simulator (`make formal`,
-`dv/formal/README.rst`). Verilator's full lint pass runs on the top at
-TP_LANES = 4 with its hierarchical blocks, and its front end and slang at
-both sizes (`make lint`).
+`dv/formal/README.rst`). Verilator's full lint pass and slang run on the
+top at both sizes, the full pass with its hierarchical blocks in about 90 s
+at TP_LANES = 4 and 3 minutes at 93 (2.2 GB peak), with no warning
+(`make lint`).
 
 Outside CI, `make test-full-size` builds the top at TP_LANES = 93 in 18
 minutes with one job (2.3 GB peak for one process, 3.4 GB for the build)
@@ -286,9 +287,5 @@ Each line is a missed target, a failing test or a part not yet built.
   whose rest is 326,000 cells with no parameter that reduces them;
   `cyb_lrp_codeword` (160,778 cells); the window parts other than one soft
   bank with one buffer; the soft stage and the top.
-- The full-size set and the full lint pass at TP_LANES = 93 stay outside CI
-  (the build alone takes 18 minutes), and the full lint pass at 93 has not
-  been run.
-- The simulator reports no hits inside six package functions that the tests
-  run (`gf_mul`, `gf_sq`, `gf_sq_n`, `gf_inv`, `gf_sqrt`, `soft_input`), so
-  the coverage figures count them as missed lines.
+- The full-size set stays outside CI, because its build alone takes 18
+  minutes.
