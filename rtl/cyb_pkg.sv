@@ -45,7 +45,7 @@ package cyb_pkg;
   // Per-step depth of a soft stage. The lane depth is shared with the hard
   // stage, so a change to the lane moves L_SOFT and L_HARD together.
   localparam int unsigned D_READ = 1;  // slice read register
-  localparam int unsigned D_SOFT_IN = 1;  // r = sat(L + alpha * W)
+  localparam int unsigned D_SOFT_IN = 1;  // r = L + alpha * W, saturated in the tournament
   localparam int unsigned D_LRP = 5;  // syndrome and 8-of-432 tournament
   localparam int unsigned D_LRP_SYND = 1;  // LRP column syndromes, lane input
   localparam int unsigned D_LANE = 8;  // pattern syndrome, locator, roots, check
