@@ -24,7 +24,7 @@ module cyb_ctrl
     input  logic                pwrite_i,
     input  logic [  APB_DW-1:0] pwdata_i,
     input  logic [APB_DW/8-1:0] pstrb_i,
-    input  logic [         2:0] pprot_i,
+    input  logic [  APB_PW-1:0] pprot_i,
     output logic [  APB_DW-1:0] prdata_o,
     output logic                pready_o,
     output logic                pslverr_o,

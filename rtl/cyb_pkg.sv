@@ -100,6 +100,7 @@ package cyb_pkg;
   localparam int unsigned COUNT_W = 48;
   localparam int unsigned APB_AW = 12;
   localparam int unsigned APB_DW = 32;
+  localparam int unsigned APB_PW = 3;
 
   // field types
   typedef logic [GF_M-1:0] gf_t;
@@ -263,18 +264,18 @@ package cyb_pkg;
   localparam int unsigned IRQ_NUM = 2;
 
   // reset values of the profile
-  function automatic tp_t tp_default(input int unsigned stage, input int unsigned lanes);
-    int unsigned want;
-    want = (stage == 0) ? 42 : 15;
-    return tp_t'((want > lanes) ? lanes : want);
-  endfunction
-
+  localparam int unsigned TP_DEFAULT[NUM_SOFT] = '{42, 15, 15};
   localparam alpha_t ALPHA_DEFAULT[NUM_SOFT] = '{alpha_t'(8), alpha_t'(10), alpha_t'(12)};
   localparam beta_t BETA_DEFAULT[NUM_SOFT] = '{beta_t'(8), beta_t'(10), beta_t'(12)};
 
   // The anchor guard of stage 4 blocks repairs of R4's own miscorrections, so
   // only stage 5 has it on at reset.
   localparam logic [NUM_HARD-1:0] ANCHOR_DEFAULT = 2'b10;
+
+  // tp is limited to the lanes of the build
+  function automatic tp_t tp_default(input int unsigned stage, input int unsigned lanes);
+    return tp_t'((TP_DEFAULT[stage] > lanes) ? lanes : TP_DEFAULT[stage]);
+  endfunction
 
   function automatic profile_t profile_default(input int unsigned lanes);
     profile_t p;
