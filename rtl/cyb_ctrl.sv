@@ -138,12 +138,14 @@ module cyb_ctrl
   assign read_access = access & ~pwrite_i;
 
   // byte strobes
+  localparam int unsigned BYTE_W = 8;
+
   word_t strobe_mask;
   word_t write_bits;
 
   always_comb begin
-    for (int b = 0; b < APB_DW / 8; b++) begin
-      strobe_mask[8*b+:8] = {8{pstrb_i[b]}};
+    for (int b = 0; b < APB_DW / BYTE_W; b++) begin
+      strobe_mask[BYTE_W*b+:BYTE_W] = {BYTE_W{pstrb_i[b]}};
     end
   end
 
@@ -363,9 +365,9 @@ module cyb_ctrl
     if (write_bypass) shadow_d.bypass = write_value[BYPASS_BIT];
   end
 
-  assign active_d = commit ? shadow_q : active_q;
   epoch_t epoch_next;
 
+  assign active_d = commit ? shadow_q : active_q;
   assign epoch_next = epoch_q + 1'b1;
   assign epoch_d = commit ? epoch_next : epoch_q;
 
