@@ -1,7 +1,4 @@
-// Clock gate, behavioural view
-//
-// The enable is captured while the clock is low, so the gated clock never
-// glitches. The ASAP7 view in asap7/ maps this to the library's ICG cell.
+// Clock gate, behavioural view (asap7/ holds the library cell view)
 
 module cyb_clock_gate (
     input  logic clk_i,

@@ -1,10 +1,4 @@
 // Reset synchronizer
-//
-// Both edges of the reset request are taken through STAGES flops of clk_i,
-// so the internal reset asserts and releases on a clock edge. An
-// asynchronous assertion would clear one domain's flops at skewed times
-// while the other domain is still sampling them. The internal reset comes
-// straight from a flop, and its reset-to-Q paths are timed like data.
 
 module cyb_reset_sync #(
     parameter int unsigned STAGES = 2
@@ -16,7 +10,10 @@ module cyb_reset_sync #(
 
   logic [STAGES-1:0] sync_q;
 
-  // Deliberately without reset: this is the reset source.
+  // Both edges of the request go through the flops, because an asynchronous
+  // assertion would clear one domain's flops at skewed times while the other
+  // domain still samples them. The output comes straight from a flop, so its
+  // reset paths are timed like data. The chain has no reset of its own.
   always_ff @(posedge clk_i) begin
     sync_q <= {sync_q[STAGES-2:0], rst_ni};
   end

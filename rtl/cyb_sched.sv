@@ -1,8 +1,4 @@
 // Pass sequencer of one reader: slot and group read in each tick
-//
-// The reader starts slot 0 in tick OFFSET. We count (tau - OFFSET) as a group
-// within its slot and a slot tag, and hold the tag at 0 through the warm-up
-// slots before tick OFFSET, so no divider is needed.
 
 `include "cyb_assert.svh"
 
@@ -27,6 +23,9 @@ module cyb_sched
   typedef logic [GroupW-1:0] group_t;
   typedef logic [WarmW-1:0] warm_t;
 
+  // The reader starts slot 0 in tick OFFSET. We start the group count at
+  // -OFFSET mod 18 and count down whole warm-up slots before the tag moves,
+  // so no divider is needed.
   group_t group_q;
   warm_t  warm_q;
   tag_t   tag_q;

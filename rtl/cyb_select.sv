@@ -55,7 +55,7 @@ module cyb_select
     );
   end
 
-  // A codeword without a valid candidate writes zero, which it already does.
+  // no valid candidate
   assign uncorr_o = {CW_PER_TICK{valid_o}} & ~found;
 
   // Assertions
