@@ -196,9 +196,13 @@ module cyb_select_codeword
     end
 
     if (level == CUT_LEAVES || level == CUT_FIRST || level == CUT_SECOND) begin : g_register
+      leader_t [COUNT-1:0] leaders_q;
+
       always_ff @(posedge clk_i) begin
-        leaders <= leaders_d;
+        leaders_q <= leaders_d;
       end
+
+      assign leaders = leaders_q;
     end else begin : g_wire
       assign leaders = leaders_d;
     end
