@@ -72,11 +72,11 @@ module cyb_bch
     $error("cyb_bch supports 1 to %0d lanes", cyb_pattern_pkg::NUM_PATTERNS);
   end
 
-  `CYB_ASSERT(tp_legal, valid_i |-> (tp_i != '0 && tp_i <= tp_t'(LANES)), clk_i, rst_ni)
-  `CYB_ASSERT(valid_latency, valid_i |-> ##D_LANE valid_o, clk_i, rst_ni)
-  `CYB_ASSERT(bubble_latency, !valid_i |-> ##D_LANE !valid_o, clk_i, rst_ni)
-  `CYB_ASSERT(tp_latency, valid_i |-> ##D_LANE(tp_o == $past(tp_i, D_LANE)), clk_i, rst_ni)
-  `CYB_ASSERT(chain_latency, valid_i |-> ##D_LANE(chain_start_o == $past(chain_start_i, D_LANE)),
+  `CYB_ASSERT(TpLegal, valid_i |-> (tp_i != '0 && tp_i <= tp_t'(LANES)), clk_i, rst_ni)
+  `CYB_ASSERT(ValidLatency, valid_i |-> ##D_LANE valid_o, clk_i, rst_ni)
+  `CYB_ASSERT(BubbleLatency, !valid_i |-> ##D_LANE !valid_o, clk_i, rst_ni)
+  `CYB_ASSERT(TpLatency, valid_i |-> ##D_LANE(tp_o == $past(tp_i, D_LANE)), clk_i, rst_ni)
+  `CYB_ASSERT(ChainLatency, valid_i |-> ##D_LANE(chain_start_o == $past(chain_start_i, D_LANE)),
               clk_i, rst_ni)
 
 endmodule

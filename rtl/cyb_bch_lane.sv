@@ -650,11 +650,11 @@ module cyb_bch_lane
     $error("cyb_bch_lane needs D_LANE >= %0d", LOGIC_STAGES);
   end
 
-  `CYB_ASSERT(lane_idx_in_table, lane_idx_i < tp_t'(cyb_pattern_pkg::NUM_PATTERNS), clk_i, rst_ni)
-  `CYB_ASSERT(tp_in_range, valid_i |-> (tp_i != '0 && tp_i <= tp_t'(TP_MAX)), clk_i, rst_ni)
-  `CYB_ASSERT(kernel_at_most_2d, active_q[5] |-> $countones(free_pairs) <= 2, clk_i, rst_ni)
-  `CYB_ASSERT(result_count_range, result_o.ok |-> result_o.count <= LOC_COUNT_W'(BCH_T), clk_i,
+  `CYB_ASSERT(LaneIdxInTable, lane_idx_i < tp_t'(cyb_pattern_pkg::NUM_PATTERNS), clk_i, rst_ni)
+  `CYB_ASSERT(TpInRange, valid_i |-> (tp_i != '0 && tp_i <= tp_t'(TP_MAX)), clk_i, rst_ni)
+  `CYB_ASSERT(KernelAtMost2d, active_q[5] |-> $countones(free_pairs) <= 2, clk_i, rst_ni)
+  `CYB_ASSERT(ResultCountRange, result_o.ok |-> result_o.count <= LOC_COUNT_W'(BCH_T), clk_i,
               rst_ni)
-  `CYB_ASSERT(result_only_when_active, !active_q[D_LANE] |-> !result_o.ok, clk_i, rst_ni)
+  `CYB_ASSERT(ResultOnlyWhenActive, !active_q[D_LANE] |-> !result_o.ok, clk_i, rst_ni)
 
 endmodule

@@ -512,10 +512,10 @@ module cyb_ctrl
   // cycle that the flops spent in reset.
 
   // APB handshake
-  `CYB_ASSERT(apb_enable_selected, penable_i |-> psel_i, clk_i, rst_ni)
-  `CYB_ASSERT(apb_setup_then_access, (rst_ni && psel_i && !penable_i) |=> (psel_i && penable_i),
+  `CYB_ASSERT(ApbEnableSelected, penable_i |-> psel_i, clk_i, rst_ni)
+  `CYB_ASSERT(ApbSetupThenAccess, (rst_ni && psel_i && !penable_i) |=> (psel_i && penable_i),
               clk_i, rst_ni)
-  `CYB_ASSERT(apb_access_ends, (rst_ni && psel_i && penable_i) |=> !penable_i, clk_i, rst_ni)
+  `CYB_ASSERT(ApbAccessEnds, (rst_ni && psel_i && penable_i) |=> !penable_i, clk_i, rst_ni)
 `ifndef SYNTHESIS
   // Copies of the request from the previous cycle, compared in the access
   // phase. Write data and strobes matter only in a write.
@@ -530,36 +530,36 @@ module cyb_ctrl
   end
 
   `CYB_ASSERT(
-      apb_request_stable,
+      ApbRequestStable,
       (psel_i && penable_i) |-> (pwrite_i == request_write_q && (!pwrite_i || (pwdata_i == request_wdata_q && pstrb_i == request_strb_q))),
       clk_i, rst_ni)
 `endif
-  `CYB_ASSERT(apb_control_known, !$isunknown({psel_i, penable_i}), clk_i, rst_ni)
-  `CYB_ASSERT(apb_request_known, psel_i |-> !$isunknown({paddr_i, pwrite_i}), clk_i, rst_ni)
-  `CYB_ASSERT(apb_address_copied, (psel_i && penable_i) |-> (addr_q == paddr_i), clk_i, rst_ni)
-  `CYB_ASSERT(apb_error_in_access, pslverr_o |-> (psel_i && penable_i), clk_i, rst_ni)
-  `CYB_ASSERT(apb_ready_outside_reset, rst_ni |-> pready_o, clk_i, rst_ni)
+  `CYB_ASSERT(ApbControlKnown, !$isunknown({psel_i, penable_i}), clk_i, rst_ni)
+  `CYB_ASSERT(ApbRequestKnown, psel_i |-> !$isunknown({paddr_i, pwrite_i}), clk_i, rst_ni)
+  `CYB_ASSERT(ApbAddressCopied, (psel_i && penable_i) |-> (addr_q == paddr_i), clk_i, rst_ni)
+  `CYB_ASSERT(ApbErrorInAccess, pslverr_o |-> (psel_i && penable_i), clk_i, rst_ni)
+  `CYB_ASSERT(ApbReadyOutsideReset, rst_ni |-> pready_o, clk_i, rst_ni)
 
   // profile and epoch
-  `CYB_ASSERT(shadow_tp_legal, tp_legal(shadow_q.soft_stage[0].tp) && tp_legal(
+  `CYB_ASSERT(ShadowTpLegal, tp_legal(shadow_q.soft_stage[0].tp) && tp_legal(
               shadow_q.soft_stage[1].tp) && tp_legal(shadow_q.soft_stage[2].tp), clk_i, rst_ni)
-  `CYB_ASSERT(active_tp_legal, tp_legal(active_q.soft_stage[0].tp) && tp_legal(
+  `CYB_ASSERT(ActiveTpLegal, tp_legal(active_q.soft_stage[0].tp) && tp_legal(
               active_q.soft_stage[1].tp) && tp_legal(active_q.soft_stage[2].tp), clk_i, rst_ni)
-  `CYB_ASSERT(irq_stage_in_range, stage_legal(irq_stage_q), clk_i, rst_ni)
-  `CYB_ASSERT(commit_advances_epoch, (rst_ni && commit) |=> (epoch_q == $past(epoch_q) + 1'b1),
+  `CYB_ASSERT(IrqStageInRange, stage_legal(irq_stage_q), clk_i, rst_ni)
+  `CYB_ASSERT(CommitAdvancesEpoch, (rst_ni && commit) |=> (epoch_q == $past(epoch_q) + 1'b1),
               clk_i, rst_ni)
-  `CYB_ASSERT(active_changes_on_commit, (rst_ni && !commit) |=> $stable(active_q), clk_i, rst_ni)
-  `CYB_ASSERT(failed_write_no_effect, (rst_ni && slave_error) |=> ($stable(shadow_q) && $stable
-                                      (irq_enable_q) && $stable(irq_stage_q) && $stable
-                                      (irq_threshold_q)), clk_i, rst_ni)
+  `CYB_ASSERT(ActiveChangesOnCommit, (rst_ni && !commit) |=> $stable(active_q), clk_i, rst_ni)
+  `CYB_ASSERT(FailedWriteNoEffect, (rst_ni && slave_error) |=> ($stable(shadow_q) && $stable
+                                   (irq_enable_q) && $stable(irq_stage_q) && $stable
+                                   (irq_threshold_q)), clk_i, rst_ni)
 
   // interrupt and counters
-  `CYB_ASSERT(irq_set_is_kept, (rst_ni && irq_set != '0) |=> ((irq_status_q & $past(irq_set)
-                               ) == $past(irq_set)), clk_i, rst_ni)
-  `CYB_ASSERT(irq_known, !$isunknown(irq_o), clk_i, rst_ni)
-  `CYB_ASSERT(datapath_inputs_known, !$isunknown({status_valid_i, event_i}), clk_i, rst_ni)
-  `CYB_ASSERT(cnt_clear_keeps_increment,
-              (rst_ni && cnt_clear) |=> (count_value[CNT_BLOCK] == COUNT_W'($past(status_valid_i))),
-              clk_i, rst_ni)
+  `CYB_ASSERT(IrqSetIsKept, (rst_ni && irq_set != '0) |=> ((irq_status_q & $past(irq_set)) == $past
+                            (irq_set)), clk_i, rst_ni)
+  `CYB_ASSERT(IrqKnown, !$isunknown(irq_o), clk_i, rst_ni)
+  `CYB_ASSERT(DatapathInputsKnown, !$isunknown({status_valid_i, event_i}), clk_i, rst_ni)
+  `CYB_ASSERT(
+      CntClearKeepsIncrement, (rst_ni && cnt_clear) |=> (count_value[CNT_BLOCK] == COUNT_W'($past
+                              (status_valid_i))), clk_i, rst_ni)
 
 endmodule

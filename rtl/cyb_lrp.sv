@@ -79,8 +79,8 @@ module cyb_lrp
   end
 `endif
 
-  `CYB_ASSERT(valid_latency, valid_i |-> ##LATENCY valid_o, clk_i, rst_ni)
-  `CYB_ASSERT(bubble_latency, !valid_i |-> ##LATENCY !valid_o, clk_i, rst_ni)
-  `CYB_ASSERT(lrp_order, valid_o |-> lrp_order_ok, clk_i, rst_ni)
+  `CYB_ASSERT(ValidLatency, valid_i |-> ##LATENCY valid_o, clk_i, rst_ni)
+  `CYB_ASSERT(BubbleLatency, !valid_i |-> ##LATENCY !valid_o, clk_i, rst_ni)
+  `CYB_ASSERT(LrpOrder, valid_o |-> lrp_order_ok, clk_i, rst_ni)
 
 endmodule

@@ -73,10 +73,10 @@ module cyb_select
   end
 `endif
 
-  `CYB_ASSERT(tp_legal, valid_i |-> (tp_i != '0 && tp_i <= tp_t'(LANES)), clk_i, rst_ni)
-  `CYB_ASSERT(valid_latency, valid_i |-> ##LATENCY valid_o, clk_i, rst_ni)
-  `CYB_ASSERT(bubble_latency, !valid_i |-> ##LATENCY !valid_o, clk_i, rst_ni)
-  `CYB_ASSERT(ext_saturated, valid_o |-> ext_in_range, clk_i, rst_ni)
+  `CYB_ASSERT(TpLegal, valid_i |-> (tp_i != '0 && tp_i <= tp_t'(LANES)), clk_i, rst_ni)
+  `CYB_ASSERT(ValidLatency, valid_i |-> ##LATENCY valid_o, clk_i, rst_ni)
+  `CYB_ASSERT(BubbleLatency, !valid_i |-> ##LATENCY !valid_o, clk_i, rst_ni)
+  `CYB_ASSERT(ExtSaturated, valid_o |-> ext_in_range, clk_i, rst_ni)
 
   if (LANES == 0 || LANES > cyb_pattern_pkg::NUM_PATTERNS) begin : g_lanes_check
     $error("cyb_select supports 1 to %0d lanes", cyb_pattern_pkg::NUM_PATTERNS);

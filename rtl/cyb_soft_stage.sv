@@ -176,14 +176,14 @@ module cyb_soft_stage
 
   // Assertions
 
-  `CYB_ASSERT(lrp_in_step, lrp_valid == take_lanes, clk_i, rst_ni)
-  `CYB_ASSERT(lanes_in_step, bch_valid == take_select, clk_i, rst_ni)
-  `CYB_ASSERT(lanes_tp_carried, bch_valid |-> (bch_tp == tp_select), clk_i, rst_ni)
-  `CYB_ASSERT(lanes_chain_carried,
+  `CYB_ASSERT(LrpInStep, lrp_valid == take_lanes, clk_i, rst_ni)
+  `CYB_ASSERT(LanesInStep, bch_valid == take_select, clk_i, rst_ni)
+  `CYB_ASSERT(LanesTpCarried, bch_valid |-> (bch_tp == tp_select), clk_i, rst_ni)
+  `CYB_ASSERT(LanesChainCarried,
               bch_valid |-> (bch_chain_start == ctl_at[SELECT_START].desc.chain_start), clk_i,
               rst_ni)
-  `CYB_ASSERT(select_in_step, select_valid == wr_o, clk_i, rst_ni)
-  `CYB_ASSERT(uncorr_written, (uncorr_o != '0) |-> wr_o, clk_i, rst_ni)
+  `CYB_ASSERT(SelectInStep, select_valid == wr_o, clk_i, rst_ni)
+  `CYB_ASSERT(UncorrWritten, (uncorr_o != '0) |-> wr_o, clk_i, rst_ni)
 
   if (LATENCY != L_SOFT - D_READ) begin : g_latency_check
     $error("cyb_soft_stage: %0d ticks, the schedule expects %0d", LATENCY, L_SOFT - D_READ);
