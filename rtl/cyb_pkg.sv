@@ -274,7 +274,12 @@ package cyb_pkg;
 
   // tp is limited to the lanes of the build
   function automatic tp_t tp_default(input int unsigned stage, input int unsigned lanes);
-    return tp_t'((TP_DEFAULT[stage] > lanes) ? lanes : TP_DEFAULT[stage]);
+    int unsigned want;
+    want = 0;
+    for (int unsigned s = 0; s < NUM_SOFT; s++) begin
+      if (stage == s) want = TP_DEFAULT[s];
+    end
+    return tp_t'((want > lanes) ? lanes : want);
   endfunction
 
   function automatic profile_t profile_default(input int unsigned lanes);
