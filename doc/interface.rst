@@ -335,8 +335,10 @@ successful decode of two to four positions. The second case matters because
 a wrong correction of a codeword with five to seven errors always has two or
 more positions, and anchoring it would protect it from the repair by the
 other dimension. The anchor is clear for every codeword of a pair that the
-stage does not decode (stage disabled, pair bypassed or aborted). The anchors
-are recorded whatever the stage's ``ANCHOR`` bit.
+stage does not decode (stage disabled or pair bypassed). The anchors
+are recorded whatever the stage's ``ANCHOR`` bit. An aborted pair may leave
+anchors, because its abort can arrive after the stage has read it, but no
+decode reads them: the pair after an aborted slot is always a chain start.
 
 When stage s decodes P(n) and its ``ANCHOR`` bit is set in B(n)'s profile, a
 successful decode of codeword i is a failure instead if E holds a column-part
