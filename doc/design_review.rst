@@ -297,3 +297,65 @@ on the gated tick clock.
      - The document now says the testbench was not kept and what checks the
        window instead.
      - none
+
+Review of the rank tournament and the tile-by-tile store
+--------------------------------------------------------
+
+The LRP tournament now merges by rank. Each aligned block of 8 is sorted
+by counting its 28 comparisons, and each merge of two sorted lists makes
+the 36 comparisons with i + j < 8 and places every entry by its count. The
+comparators see only the excluded bit and the magnitude, because a tie
+always goes to the lower list, which holds the lower positions. Saturation
+of the soft input moved into the tournament's first tick and the locator
+look-up into its last, so D_LRP and L_SOFT are unchanged. In the same
+round the window store was changed to merge, tile by tile, the write ports
+that address each tile, instead of indexing the array by each port's
+address. A reviewer who had no part in either change worked the cases
+below by hand and in simulation, and found no fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 28 30
+
+   * - #
+     - Case worked
+     - Severity
+     - Outcome
+     - Test or run
+   * - 1
+     - Levels with an odd count of lists (54, 27, 14, 7, 4, 2, 1): the list
+       that waits must be registered in the same tick as the merged ones.
+     - none
+     - It is part of its level's array and takes the same register.
+     - ``lrp_sort``
+   * - 2
+     - Ties at every place, excluded against non-excluded entries, all 432
+       equal, all excluded, the known-zero half at a chain start.
+     - none
+     - The order is (excluded, magnitude, position) in every case.
+     - ``lrp_sort``, 20,000 words, every output on every cycle against a
+       plain partial sort
+   * - 3
+     - The ends of the thermometer count (no entry of the other list
+       ahead, all 8 ahead).
+     - none
+     - The places form a permutation. A copy with the "all 8 ahead" end
+       lost was caught by ``lrp_sort`` and by ``soft_lanes4``.
+     - ``lrp_sort`` on two deliberately faulty copies
+   * - 4
+     - The soft input split across a register: sign, rounding of
+       alpha * W, L = -32 and W = -32.
+     - none
+     - Every (alpha, L, W) gave the specified reliability and decision in
+       a testbench of the codeword slice that was not kept.
+     - ``soft_lanes4``, ``soft_lanes16``, top-level tests
+   * - 5
+     - Two or more write ports on one tile with partly overlapping masks,
+       a buffer out of range, a read in the cycle of a write.
+     - none
+     - The later port wins bit by bit where the masks overlap, an
+       out-of-range buffer writes nothing, and a read sees the old word,
+       as before. Compared with the old store over 200,000 cycles at a
+       small size in a testbench that was not kept. Not tried at the
+       plane's six writes and four reads.
+     - ``make formal`` (window banks), ``make test``
