@@ -289,3 +289,7 @@ Each line is a missed target, a failing test or a part not yet built.
   bank with one buffer; the soft stage and the top.
 - The full-size set stays outside CI, because its build alone takes 18
   minutes.
+- No synthesized netlist of the top has run a top-level test. The top at
+  TP_LANES = 4 is at least 19.3 million cells, which needs about 70 GB to
+  synthesize, so each unit's netlist runs under its own unit testbench
+  instead (`make pnr-netlist`, `dv/netlist/README.rst`).
