@@ -117,13 +117,20 @@ module cyb_ctrl
   endfunction
 
   // state
-  profile_t shadow_d, shadow_q;
-  profile_t active_d, active_q;
-  epoch_t epoch_d, epoch_q;
-  logic [IRQ_NUM-1:0] irq_status_d, irq_status_q;
-  logic [IRQ_NUM-1:0] irq_enable_d, irq_enable_q;
-  logic [STAGE_W-1:0] irq_stage_d, irq_stage_q;
-  unc_t irq_threshold_d, irq_threshold_q;
+  profile_t shadow_d;
+  profile_t shadow_q;
+  profile_t active_d;
+  profile_t active_q;
+  epoch_t epoch_d;
+  epoch_t epoch_q;
+  logic [IRQ_NUM-1:0] irq_status_d;
+  logic [IRQ_NUM-1:0] irq_status_q;
+  logic [IRQ_NUM-1:0] irq_enable_d;
+  logic [IRQ_NUM-1:0] irq_enable_q;
+  logic [STAGE_W-1:0] irq_stage_d;
+  logic [STAGE_W-1:0] irq_stage_q;
+  unc_t irq_threshold_d;
+  unc_t irq_threshold_q;
 
   logic [COUNT_W-1:0] count_value[NUM_COUNTERS];
   logic [CNT_HI_W-1:0] latch_value[NUM_COUNTERS];
@@ -456,11 +463,15 @@ module cyb_ctrl
   // the whole increment. This keeps the input path to a 16-bit add, because a
   // 48-bit add after the input delay does not close at 480 MHz.
   for (genvar k = 0; k < NUM_COUNTERS; k++) begin : gen_counter
-    logic [CNT_LOW_W-1:0] low_d, low_q;
-    logic carry_d, carry_q;
-    logic [CNT_UPPER_W-1:0] upper_d, upper_q;
+    logic [CNT_LOW_W-1:0] low_d;
+    logic [CNT_LOW_W-1:0] low_q;
+    logic carry_d;
+    logic carry_q;
+    logic [CNT_UPPER_W-1:0] upper_d;
+    logic [CNT_UPPER_W-1:0] upper_q;
     logic [CNT_UPPER_W-1:0] upper;
-    logic [CNT_HI_W-1:0] latch_d, latch_q;
+    logic [CNT_HI_W-1:0] latch_d;
+    logic [CNT_HI_W-1:0] latch_q;
 
     assign upper = upper_q + CNT_UPPER_W'(carry_q);
 
