@@ -24,22 +24,16 @@ module cyb_bch
     output bch_result_t [CW_PER_TICK-1:0][  LANES-1:0] result_o
 );
 
-  typedef struct packed {
-    logic valid;
-    tp_t  tp;
-    logic chain_start;
-  } band_t;
-
   // Side band, one register per lane stage
 
-  band_t [D_LANE-1:0] band_q;
+  bch_band_t [D_LANE-1:0] band_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       band_q <= '0;
     end else begin
       band_q <= {
-        band_q[D_LANE-2:0], band_t'{valid: valid_i, tp: tp_i, chain_start: chain_start_i}
+        band_q[D_LANE-2:0], bch_band_t'{valid: valid_i, tp: tp_i, chain_start: chain_start_i}
       };
     end
   end

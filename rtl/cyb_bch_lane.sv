@@ -35,108 +35,8 @@ module cyb_bch_lane
   localparam int unsigned LOGIC_STAGES = 8;
   localparam int unsigned DELAY_STAGES = D_LANE - LOGIC_STAGES;
 
-  // elimination, three pivot bits per stage
-  localparam int unsigned PIVOTS_PER_STAGE = 3;
-  localparam int unsigned CLEARED_LOW = PIVOTS_PER_STAGE;
-  localparam int unsigned CLEARED_HIGH = 2 * PIVOTS_PER_STAGE;
-
   localparam int unsigned ROOTS = BCH_T;
   localparam int unsigned LOC_COUNT_W = 3;
-
-  // Locator forms, chosen from det (Peterson's determinant) and S1
-  typedef enum logic [1:0] {
-    MODE_ZERO,       // det = 0, S1 = 0: only S = 0 decodes
-    MODE_LOW,        // det = 0, S1 != 0: degree 1 or 2
-    MODE_HIGH,       // det != 0, S1 = 0: degree 3 or 4, already affine
-    MODE_HIGH_SHIFT  // det != 0, S1 != 0: degree 3 or 4, shifted and inverted
-  } mode_e;
-
-  // elimination state: image = L(preimage) for every pair, target = r + L(partial)
-  typedef struct packed {
-    gf_t [GF_M-1:0]  image;
-    gf_t [GF_M-1:0]  preimage;
-    logic [GF_M-1:0] pivot;
-    gf_t             target;
-    gf_t             partial;
-    logic            conflict;
-  } system_t;
-
-  // Stage contents
-
-  typedef struct packed {
-    synd_t               synd;
-    synd_t [LRP_NUM-1:0] lrp;
-    logic                chain;
-  } input_t;
-
-  typedef struct packed {
-    gf_t  s1;
-    gf_t  s3_sum;     // S3 + S1^3
-    gf_t  det;
-    gf_t  num2;       // det * sigma2
-    gf_t  num4;       // det * sigma4
-    logic synd_zero;
-    logic newton_ok;  // a locator of degree 2 or less reproduces S7
-    logic chain;
-  } poly_t;
-
-  typedef struct packed {
-    gf_t   coef4;
-    gf_t   coef2;
-    gf_t   coef1;
-    gf_t   rhs;
-    gf_t   shift_scaled;
-    gf_t   scale_15;
-    mode_e mode;
-    logic  synd_zero;
-    logic  newton_ok;
-    logic  chain;
-  } affine_t;
-
-  // Images and targets are stored without the bits that earlier steps cleared
-  typedef struct packed {
-    logic [GF_M-1:0][GF_M-1:CLEARED_LOW] image;
-    gf_t [GF_M-1:0]                      preimage;
-    logic [GF_M-1:0]                     pivot;
-    logic [GF_M-1:CLEARED_LOW]           target;
-    gf_t                                 partial;
-    logic                                conflict;
-    gf_t                                 shift;
-    mode_e                               mode;
-    logic                                synd_zero;
-    logic                                newton_ok;
-    logic                                chain;
-  } system_low_t;
-
-  typedef struct packed {
-    logic [GF_M-1:0][GF_M-1:CLEARED_HIGH] image;
-    gf_t [GF_M-1:0]                       preimage;
-    logic [GF_M-1:0]                      pivot;
-    logic [GF_M-1:CLEARED_HIGH]           target;
-    gf_t                                  partial;
-    logic                                 conflict;
-    gf_t                                  shift;
-    mode_e                                mode;
-    logic                                 synd_zero;
-    logic                                 newton_ok;
-    logic                                 chain;
-  } system_high_t;
-
-  typedef struct packed {
-    gf_t   base;
-    gf_t   kernel1;
-    gf_t   kernel2;
-    gf_t   shift;
-    mode_e mode;
-    logic  solved;
-    logic  chain;
-  } roots_t;
-
-  typedef struct packed {
-    gf_t [ROOTS-1:0] loc;
-    logic            solved;
-    logic            chain;
-  } locs_t;
 
   // GF(2^9) helpers
 
@@ -157,14 +57,14 @@ module cyb_bch_lane
   // A pair that served as a pivot is never read again, so only pairs
   // without a pivot are reduced. A target bit that no pair can clear marks
   // r as outside the image.
-  function automatic system_t eliminate(input system_t state, input int unsigned first_bit,
-                                        input int unsigned num_bits);
-    system_t            next;
-    logic    [GF_M-1:0] candidate;
-    logic    [GF_M-1:0] select;
-    logic               taken;
-    gf_t                pivot_image;
-    gf_t                pivot_preimage;
+  function automatic lane_system_t eliminate(
+      input lane_system_t state, input int unsigned first_bit, input int unsigned num_bits);
+    lane_system_t            next;
+    logic         [GF_M-1:0] candidate;
+    logic         [GF_M-1:0] select;
+    logic                    taken;
+    gf_t                     pivot_image;
+    gf_t                     pivot_preimage;
 
     next = state;
     for (int unsigned bit_idx = first_bit; bit_idx < first_bit + num_bits; bit_idx++) begin
@@ -245,8 +145,8 @@ module cyb_bch_lane
   // register. The lane index is tied off in every instance, so synthesis
   // removes those flops.
 
-  input_t input_d;
-  input_t input_q;
+  lane_input_t input_d;
+  lane_input_t input_q;
 
   always_comb begin
     input_d.synd  = synd_i;
@@ -265,14 +165,31 @@ module cyb_bch_lane
   // With sigma1 = S1 and sigma3 = S3 + S1^3 + S1 sigma2, the last two
   // equations give sigma2 = num2 / det and sigma4 = num4 / det.
 
-  poly_t poly_d;
-  poly_t poly_q;
+  lane_poly_t poly_d;
+  lane_poly_t poly_q;
 
   always_comb begin
     synd_t synd;
-    gf_t s1, s3, s5, s7;
-    gf_t s1_2, s1_3, s1_4, s1_5, s1_6, s1_8, s1_10, s3_2, s5_2;
-    gf_t s1s3, s1_2s3, s1_4s3, s1s5, s3s5, s1s7, s3s7;
+    gf_t   s1;
+    gf_t   s3;
+    gf_t   s5;
+    gf_t   s7;
+    gf_t   s1_2;
+    gf_t   s1_3;
+    gf_t   s1_4;
+    gf_t   s1_5;
+    gf_t   s1_6;
+    gf_t   s1_8;
+    gf_t   s1_10;
+    gf_t   s3_2;
+    gf_t   s5_2;
+    gf_t   s1s3;
+    gf_t   s1_2s3;
+    gf_t   s1_4s3;
+    gf_t   s1s5;
+    gf_t   s3s5;
+    gf_t   s1s7;
+    gf_t   s3s7;
 
     // pattern syndrome
     synd = input_q.synd;
@@ -331,14 +248,23 @@ module cyb_bch_lane
   // S1^4 det^3 (num2 + kz) for u^2, S1 g^4 for u and g^4 on the right.
   // The inverse of g, needed for k, is formed beside the elimination.
 
-  affine_t affine_d;
-  affine_t affine_q;
+  lane_affine_t affine_d;
+  lane_affine_t affine_q;
 
   always_comb begin
-    gf_t s1, det, num2, num3, num4;
-    gf_t scale, scale_3, scale_4;
-    gf_t det_3, s1_2det, s1_4det_3;
-    gf_t shift_scaled, shift_scaled_2;
+    gf_t s1;
+    gf_t det;
+    gf_t num2;
+    gf_t num3;
+    gf_t num4;
+    gf_t scale;
+    gf_t scale_3;
+    gf_t scale_4;
+    gf_t det_3;
+    gf_t s1_2det;
+    gf_t s1_4det_3;
+    gf_t shift_scaled;
+    gf_t shift_scaled_2;
     logic [1:0] form;
 
     s1                    = poly_q.s1;
@@ -407,11 +333,11 @@ module cyb_bch_lane
   //
   // Column i of the matrix is L(alpha^i), and its preimage is alpha^i.
 
-  system_low_t system_low_d;
-  system_low_t system_low_q;
+  lane_system_low_t system_low_d;
+  lane_system_low_t system_low_q;
 
   always_comb begin
-    system_t state;
+    lane_system_t state;
     gf_t scale_255;
 
     for (int unsigned i = 0; i < GF_M; i++) begin
@@ -423,14 +349,14 @@ module cyb_bch_lane
     state.target   = affine_q.rhs;
     state.partial  = '0;
     state.conflict = 1'b0;
-    state          = eliminate(state, 0, PIVOTS_PER_STAGE);
+    state          = eliminate(state, 0, LANE_PIVOTS);
 
     for (int unsigned i = 0; i < GF_M; i++) begin
-      system_low_d.image[i] = state.image[i][GF_M-1:CLEARED_LOW];
+      system_low_d.image[i] = state.image[i][GF_M-1:LANE_CLEARED_LOW];
     end
     system_low_d.preimage  = state.preimage;
     system_low_d.pivot     = state.pivot;
-    system_low_d.target    = state.target[GF_M-1:CLEARED_LOW];
+    system_low_d.target    = state.target[GF_M-1:LANE_CLEARED_LOW];
     system_low_d.partial   = state.partial;
     system_low_d.conflict  = state.conflict;
 
@@ -450,28 +376,28 @@ module cyb_bch_lane
 
   // Stage 5: pivot bits 3 .. 5
 
-  system_high_t system_high_d;
-  system_high_t system_high_q;
+  lane_system_high_t system_high_d;
+  lane_system_high_t system_high_q;
 
   always_comb begin
-    system_t state;
+    lane_system_t state;
 
     for (int unsigned i = 0; i < GF_M; i++) begin
-      state.image[i] = {system_low_q.image[i], CLEARED_LOW'(0)};
+      state.image[i] = {system_low_q.image[i], LANE_CLEARED_LOW'(0)};
     end
     state.preimage = system_low_q.preimage;
     state.pivot    = system_low_q.pivot;
-    state.target   = {system_low_q.target, CLEARED_LOW'(0)};
+    state.target   = {system_low_q.target, LANE_CLEARED_LOW'(0)};
     state.partial  = system_low_q.partial;
     state.conflict = system_low_q.conflict;
-    state          = eliminate(state, CLEARED_LOW, PIVOTS_PER_STAGE);
+    state          = eliminate(state, LANE_CLEARED_LOW, LANE_PIVOTS);
 
     for (int unsigned i = 0; i < GF_M; i++) begin
-      system_high_d.image[i] = state.image[i][GF_M-1:CLEARED_HIGH];
+      system_high_d.image[i] = state.image[i][GF_M-1:LANE_CLEARED_HIGH];
     end
     system_high_d.preimage  = state.preimage;
     system_high_d.pivot     = state.pivot;
-    system_high_d.target    = state.target[GF_M-1:CLEARED_HIGH];
+    system_high_d.target    = state.target[GF_M-1:LANE_CLEARED_HIGH];
     system_high_d.partial   = state.partial;
     system_high_d.conflict  = state.conflict;
     system_high_d.shift     = system_low_q.shift;
@@ -491,27 +417,27 @@ module cyb_bch_lane
   // polynomial of degree 4 or less, so the kernel has at most two
   // dimensions, and the solutions are base + span(kernel1, kernel2).
 
-  roots_t            roots_d;
-  roots_t            roots_q;
-  logic   [GF_M-1:0] free_pairs;
+  lane_roots_t            roots_d;
+  lane_roots_t            roots_q;
+  logic        [GF_M-1:0] free_pairs;
 
   always_comb begin
-    system_t            state;
-    logic    [GF_M-1:0] first_free;
-    logic    [GF_M-1:0] last_free;
-    logic               taken;
-    logic               kernel_1d;
-    logic               kernel_2d;
+    lane_system_t            state;
+    logic         [GF_M-1:0] first_free;
+    logic         [GF_M-1:0] last_free;
+    logic                    taken;
+    logic                    kernel_1d;
+    logic                    kernel_2d;
 
     for (int unsigned i = 0; i < GF_M; i++) begin
-      state.image[i] = {system_high_q.image[i], CLEARED_HIGH'(0)};
+      state.image[i] = {system_high_q.image[i], LANE_CLEARED_HIGH'(0)};
     end
     state.preimage = system_high_q.preimage;
     state.pivot    = system_high_q.pivot;
-    state.target   = {system_high_q.target, CLEARED_HIGH'(0)};
+    state.target   = {system_high_q.target, LANE_CLEARED_HIGH'(0)};
     state.partial  = system_high_q.partial;
     state.conflict = system_high_q.conflict;
-    state          = eliminate(state, CLEARED_HIGH, GF_M - CLEARED_HIGH);
+    state          = eliminate(state, LANE_CLEARED_HIGH, GF_M - LANE_CLEARED_HIGH);
 
     // kernel basis
     free_pairs     = ~state.pivot;
@@ -555,8 +481,8 @@ module cyb_bch_lane
 
   // Stage 7: locators from the roots
 
-  locs_t locs_d;
-  locs_t locs_q;
+  lane_locs_t locs_d;
+  lane_locs_t locs_q;
 
   always_comb begin
     gf_t root;

@@ -34,19 +34,9 @@ module cyb_desc_ring
     output status_t egress_status_o
 );
 
-  localparam int unsigned GroupW = $clog2(NUM_GROUPS);
-  localparam logic [GroupW-1:0] LastGroup = GroupW'(NUM_GROUPS - 1);
   localparam int unsigned CountW = $clog2(CW_PER_TICK + 1);
 
-  typedef logic [GroupW-1:0] group_t;
   typedef logic [CountW-1:0] count_t;
-
-  typedef struct packed {
-    epoch_t   epoch;
-    profile_t profile;
-    logic     chain_start;
-    logic     chain_next;
-  } entry_t;
 
   function automatic count_t count_ones(input logic [CW_PER_TICK-1:0] bits);
     count_t sum;
@@ -58,14 +48,14 @@ module cyb_desc_ring
   endfunction
 
   // entries
-  entry_t [RING_DEPTH-1:0]                 entry_q;
-  logic   [RING_DEPTH-1:0]                 valid_q;
-  logic   [RING_DEPTH-1:0]                 aborted_q;
-  logic   [RING_DEPTH-1:0]                 live_q;
-  logic   [RING_DEPTH-1:0]                 chain_end_q;
-  unc_t   [RING_DEPTH-1:0][NUM_STAGES-1:0] uncorr_q;
+  ring_entry_t [RING_DEPTH-1:0]                 entry_q;
+  logic        [RING_DEPTH-1:0]                 valid_q;
+  logic        [RING_DEPTH-1:0]                 aborted_q;
+  logic        [RING_DEPTH-1:0]                 live_q;
+  logic        [RING_DEPTH-1:0]                 chain_end_q;
+  unc_t        [RING_DEPTH-1:0][NUM_STAGES-1:0] uncorr_q;
 
-  desc_t  [RING_DEPTH-1:0]                 stored_desc;
+  desc_t       [RING_DEPTH-1:0]                 stored_desc;
 
   always_comb begin
     for (int unsigned tag = 0; tag < RING_DEPTH; tag++) begin
@@ -239,7 +229,7 @@ module cyb_desc_ring
 
   // slot and group of a reader that trails stage 1 by the given whole slots
   // and remaining ticks
-  function automatic logic [GroupW+TAG_W-1:0] expected_read(
+  function automatic logic [GROUP_W+TAG_W-1:0] expected_read(
       input int unsigned slots, input int unsigned rest, input group_t group, input tag_t tag);
     if (int'(group) >= int'(rest)) begin
       return {group_t'(int'(group) - int'(rest)), tag_t'(int'(tag) - int'(slots))};

@@ -33,13 +33,10 @@ module cyb_egress
     output status_t                                    status_o
 );
 
-  localparam int unsigned GroupW = $clog2(NUM_GROUPS);
-  localparam logic [GroupW-1:0] LastGroup = GroupW'(NUM_GROUPS - 1);
   localparam int unsigned RowCountW = $clog2(BLK_COLS + 1);
   localparam int unsigned GroupCountW = $clog2(GROUP_ROWS * BLK_COLS + 1);
   localparam int unsigned BlockPositions = BLK_ROWS * BLK_COLS;
 
-  typedef logic [GroupW-1:0] group_t;
   typedef logic [RowCountW-1:0] row_count_t;
   typedef logic [GroupCountW-1:0] group_count_t;
   typedef logic [CORR_W-1:0] corr_t;

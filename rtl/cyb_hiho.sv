@@ -113,15 +113,6 @@ module cyb_hiho
   // Guard and flip mask
 
   typedef logic [CW_HALF-1:0] pair_bits_t;
-  typedef logic [$clog2(NUM_GROUPS)-1:0] group_t;
-  typedef logic [$clog2(GROUP_ROWS)-1:0] row_t;
-
-  // Column of a row decode's one flip in the row part, as group and row
-  typedef struct packed {
-    logic   valid;
-    group_t group;
-    row_t   row;
-  } own_flip_t;
 
   localparam int unsigned StaleLimit = SLOT_TICKS - L_HARD;
 
@@ -134,22 +125,22 @@ module cyb_hiho
     return index;
   endfunction
 
-  group_bits_t                   match;
-  group_bits_t                   flip_d;
-  logic        [CW_PER_TICK-1:0] decoded;
-  logic        [CW_PER_TICK-1:0] guard_hit;
-  logic        [CW_PER_TICK-1:0] accepted;
-  logic        [CW_PER_TICK-1:0] uncorr_d;
-  logic        [CW_PER_TICK-1:0] anchor_d;
-  logic                          active_out;
-  logic                          guard_on;
-  group_t                        group_out;
-  pair_bits_t                    fresh;
-  pair_bits_t                    stale;
-  pair_bits_t                    anchor_prev_q;
-  own_flip_t   [    CW_HALF-1:0] own_prev_q;
-  own_flip_t   [CW_PER_TICK-1:0] own_d;
-  pair_bits_t  [CW_PER_TICK-1:0] exempt;
+  group_bits_t                      match;
+  group_bits_t                      flip_d;
+  logic           [CW_PER_TICK-1:0] decoded;
+  logic           [CW_PER_TICK-1:0] guard_hit;
+  logic           [CW_PER_TICK-1:0] accepted;
+  logic           [CW_PER_TICK-1:0] uncorr_d;
+  logic           [CW_PER_TICK-1:0] anchor_d;
+  logic                             active_out;
+  logic                             guard_on;
+  group_t                           group_out;
+  pair_bits_t                       fresh;
+  pair_bits_t                       stale;
+  pair_bits_t                       anchor_prev_q;
+  hard_own_flip_t [    CW_HALF-1:0] own_prev_q;
+  hard_own_flip_t [CW_PER_TICK-1:0] own_d;
+  pair_bits_t     [CW_PER_TICK-1:0] exempt;
 
   assign active_out = active_q[DELAY-1];
   assign guard_on   = ctl_q[DELAY-1].desc.profile.anchor[STAGE];
@@ -242,13 +233,11 @@ module cyb_hiho
   // guard first needs it. A stage that sat idle before its first pair sees
   // no anchor at all.
 
-  localparam int unsigned LastGroup = NUM_GROUPS - 1;
+  logic           [LastGroup-1:0][CW_PER_TICK-1:0] anchor_fill_q;
+  hard_own_flip_t [LastGroup-1:0][CW_PER_TICK-1:0] own_fill_q;
+  logic                                            last_group;
 
-  logic      [LastGroup-1:0][CW_PER_TICK-1:0] anchor_fill_q;
-  own_flip_t [LastGroup-1:0][CW_PER_TICK-1:0] own_fill_q;
-  logic                                       last_group;
-
-  assign last_group = ctl_q[DELAY-1].valid && (ctl_q[DELAY-1].group == group_t'(LastGroup));
+  assign last_group = ctl_q[DELAY-1].valid && (ctl_q[DELAY-1].group == LastGroup);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -39,18 +39,6 @@ module cyb_ingress
     output tag_t                                         end_tag_o
 );
 
-  localparam int unsigned GroupW = $clog2(NUM_GROUPS);
-  localparam logic [GroupW-1:0] LastGroup = GroupW'(NUM_GROUPS - 1);
-
-  typedef logic [GroupW-1:0] group_t;
-
-  typedef enum logic [1:0] {
-    HUNT,
-    LOCKED,
-    EXPECT,
-    FILL
-  } state_e;
-
   // The internal reset holds the pin register, so input while ready_o is
   // low never reaches the classifier.
   assign ready_o = rst_ni;
@@ -75,25 +63,25 @@ module cyb_ingress
   end
 
   // classification
-  state_e state_q;
-  state_e state_d;
+  ingress_state_e state_q;
+  ingress_state_e state_d;
   group_t group_q;
   group_t group_d;
-  tag_t   tag_q;
-  tag_t   tag_d;
-  logic   head_q;
-  logic   head_d;
-  logic   end_pending_q;
-  logic   end_pending_d;
+  tag_t tag_q;
+  tag_t tag_d;
+  logic head_q;
+  logic head_d;
+  logic end_pending_q;
+  logic end_pending_d;
 
-  logic   last_group;
-  logic   tick;
-  logic   real_row;
-  logic   accept;
-  logic   abort;
-  logic   missing;
-  logic   misplaced;
-  logic   chain_end;
+  logic last_group;
+  logic tick;
+  logic real_row;
+  logic accept;
+  logic abort;
+  logic missing;
+  logic misplaced;
+  logic chain_end;
 
   assign last_group = (group_q == LastGroup);
 
@@ -107,48 +95,48 @@ module cyb_ingress
     misplaced = 1'b0;
 
     unique case (state_q)
-      HUNT: begin
+      INGRESS_HUNT: begin
         if (pin_valid_q && pin_start_q) begin
           tick     = 1'b1;
           real_row = 1'b1;
           accept   = 1'b1;
-          state_d  = LOCKED;
+          state_d  = INGRESS_LOCKED;
         end
       end
 
-      LOCKED: begin
+      INGRESS_LOCKED: begin
         if (pin_valid_q) begin
           tick = 1'b1;
           if (pin_start_q) begin
             misplaced = 1'b1;
             abort     = 1'b1;
-            state_d   = last_group ? HUNT : FILL;
+            state_d   = last_group ? INGRESS_HUNT : INGRESS_FILL;
           end else begin
             real_row = 1'b1;
-            if (last_group) state_d = EXPECT;
+            if (last_group) state_d = INGRESS_EXPECT;
           end
         end
       end
 
-      EXPECT: begin
+      INGRESS_EXPECT: begin
         if (pin_valid_q) begin
           if (pin_start_q) begin
             tick     = 1'b1;
             real_row = 1'b1;
             accept   = 1'b1;
-            state_d  = LOCKED;
+            state_d  = INGRESS_LOCKED;
           end else begin
             missing = 1'b1;
-            state_d = HUNT;
+            state_d = INGRESS_HUNT;
           end
         end
       end
 
-      FILL: begin
+      INGRESS_FILL: begin
         if (pin_valid_q) begin
           tick      = 1'b1;
           misplaced = pin_start_q;
-          if (last_group) state_d = HUNT;
+          if (last_group) state_d = INGRESS_HUNT;
         end
       end
     endcase
@@ -177,7 +165,7 @@ module cyb_ingress
     end_pending_d = end_pending_q;
     chain_end     = 1'b0;
 
-    if (accept) head_d = (state_q == HUNT);
+    if (accept) head_d = (state_q == INGRESS_HUNT);
 
     if (missing) end_pending_d = 1'b1;
 
@@ -189,7 +177,7 @@ module cyb_ingress
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= HUNT;
+      state_q       <= INGRESS_HUNT;
       group_q       <= '0;
       tag_q         <= '0;
       head_q        <= 1'b0;
@@ -249,8 +237,8 @@ module cyb_ingress
   always_ff @(posedge clk_i) begin
     epoch_q       <= epoch_i;
     profile_q     <= active_i;
-    chain_start_q <= (state_q == HUNT);
-    chain_next_q  <= (state_q == EXPECT) && head_q;
+    chain_start_q <= (state_q == INGRESS_HUNT);
+    chain_next_q  <= (state_q == INGRESS_EXPECT) && head_q;
   end
 
   always_comb begin
@@ -301,8 +289,9 @@ module cyb_ingress
 
   // advance handshake
   `CYB_ASSERT(AdvFromTakenCycle, adv_o |-> $past(pin_valid_q), clk_i, rst_ni)
-  `CYB_ASSERT(AdvInLockedAndFill, $past(pin_valid_q && (state_q == LOCKED || state_q == FILL))
-                                  |-> adv_o, clk_i, rst_ni)
+  `CYB_ASSERT(AdvInLockedAndFill,
+              $past(pin_valid_q && (state_q == INGRESS_LOCKED || state_q == INGRESS_FILL))
+              |-> adv_o, clk_i, rst_ni)
   `CYB_ASSERT(StrobesOnlyInTick, (desc_wr_o || abort_o || end_wr_o) |-> adv_o, clk_i, rst_ni)
   `CYB_ASSERT(RowGroupMatchesSlot, adv_o |-> (row_group_o == check_slot_q), clk_i, rst_ni)
   `CYB_ASSERT(RowTagMatchesSlot, adv_o |-> (row_tag_o == check_tag_q), clk_i, rst_ni)
@@ -320,14 +309,17 @@ module cyb_ingress
 
   // state machine
   `CYB_ASSERT(FillerAfterAbortOnly,
-              (adv_o && !row_real_o) |-> (state_q == FILL || state_q == HUNT), clk_i, rst_ni)
-  `CYB_ASSERT(GroupInRange, group_q <= LastGroup, clk_i, rst_ni)
-  `CYB_ASSERT(GroupZeroBetweenBlocks, (state_q == HUNT || state_q == EXPECT) |-> (group_q == '0),
+              (adv_o && !row_real_o) |-> (state_q == INGRESS_FILL || state_q == INGRESS_HUNT),
               clk_i, rst_ni)
-  `CYB_ASSERT(GroupInsideBlock, (state_q == LOCKED || state_q == FILL) |-> (group_q != '0), clk_i,
+  `CYB_ASSERT(GroupInRange, group_q <= LastGroup, clk_i, rst_ni)
+  `CYB_ASSERT(GroupZeroBetweenBlocks,
+              (state_q == INGRESS_HUNT || state_q == INGRESS_EXPECT) |-> (group_q == '0), clk_i,
+              rst_ni)
+  `CYB_ASSERT(GroupInsideBlock,
+              (state_q == INGRESS_LOCKED || state_q == INGRESS_FILL) |-> (group_q != '0), clk_i,
               rst_ni)
   `CYB_ASSERT(OneEventAtATime, !(event_o.missing && event_o.misplaced), clk_i, rst_ni)
-  `CYB_ASSERT(PendingEndOnlyInHunt, end_pending_q |-> (state_q == HUNT), clk_i, rst_ni)
+  `CYB_ASSERT(PendingEndOnlyInHunt, end_pending_q |-> (state_q == INGRESS_HUNT), clk_i, rst_ni)
   `CYB_ASSERT(OneChainEndPerTick, !(end_pending_q && abort), clk_i, rst_ni)
 
 endmodule

@@ -9,6 +9,7 @@ package cyb_pkg;
   localparam int unsigned PARITY_COLS = 36;
   localparam int unsigned GROUP_ROWS = 12;
   localparam int unsigned NUM_GROUPS = 18;
+  localparam int unsigned GROUP_W = $clog2(NUM_GROUPS);
   localparam int unsigned SLOT_TICKS = NUM_GROUPS;
   localparam int unsigned TILE = 12;
 
@@ -116,6 +117,12 @@ package cyb_pkg;
   typedef logic [EPOCH_W-1:0] epoch_t;
   typedef logic [UNC_W-1:0] unc_t;
 
+  // row group of a block, and row within a group
+  typedef logic [GROUP_W-1:0] group_t;
+  typedef logic [$clog2(GROUP_ROWS)-1:0] row_t;
+
+  localparam group_t LastGroup = group_t'(NUM_GROUPS - 1);
+
   // syndrome set (S1, S3, S5, S7)
   typedef struct packed {
     gf_t s7;
@@ -147,6 +154,121 @@ package cyb_pkg;
     flip_set_t flips;
   } candidate_t;
 
+  // BCH lane pipeline
+
+  // elimination, three pivot bits per stage
+  localparam int unsigned LANE_PIVOTS = 3;
+  localparam int unsigned LANE_CLEARED_LOW = LANE_PIVOTS;
+  localparam int unsigned LANE_CLEARED_HIGH = 2 * LANE_PIVOTS;
+
+  // Locator forms, chosen from det (Peterson's determinant) and S1
+  typedef enum logic [1:0] {
+    MODE_ZERO,       // det = 0, S1 = 0: only S = 0 decodes
+    MODE_LOW,        // det = 0, S1 != 0: degree 1 or 2
+    MODE_HIGH,       // det != 0, S1 = 0: degree 3 or 4, already affine
+    MODE_HIGH_SHIFT  // det != 0, S1 != 0: degree 3 or 4, shifted and inverted
+  } lane_mode_e;
+
+  // elimination state: image = L(preimage) for every pair, target = r + L(partial)
+  typedef struct packed {
+    gf_t [GF_M-1:0]  image;
+    gf_t [GF_M-1:0]  preimage;
+    logic [GF_M-1:0] pivot;
+    gf_t             target;
+    gf_t             partial;
+    logic            conflict;
+  } lane_system_t;
+
+  // Stage contents
+
+  typedef struct packed {
+    synd_t               synd;
+    synd_t [LRP_NUM-1:0] lrp;
+    logic                chain;
+  } lane_input_t;
+
+  typedef struct packed {
+    gf_t  s1;
+    gf_t  s3_sum;     // S3 + S1^3
+    gf_t  det;
+    gf_t  num2;       // det * sigma2
+    gf_t  num4;       // det * sigma4
+    logic synd_zero;
+    logic newton_ok;  // a locator of degree 2 or less reproduces S7
+    logic chain;
+  } lane_poly_t;
+
+  typedef struct packed {
+    gf_t coef4;
+    gf_t coef2;
+    gf_t coef1;
+    gf_t rhs;
+    gf_t shift_scaled;
+    gf_t scale_15;
+    lane_mode_e mode;
+    logic synd_zero;
+    logic newton_ok;
+    logic chain;
+  } lane_affine_t;
+
+  // Images and targets are stored without the bits that earlier steps cleared
+  typedef struct packed {
+    logic [GF_M-1:0][GF_M-1:LANE_CLEARED_LOW] image;
+    gf_t [GF_M-1:0]                           preimage;
+    logic [GF_M-1:0]                          pivot;
+    logic [GF_M-1:LANE_CLEARED_LOW]           target;
+    gf_t                                      partial;
+    logic                                     conflict;
+    gf_t                                      shift;
+    lane_mode_e                               mode;
+    logic                                     synd_zero;
+    logic                                     newton_ok;
+    logic                                     chain;
+  } lane_system_low_t;
+
+  typedef struct packed {
+    logic [GF_M-1:0][GF_M-1:LANE_CLEARED_HIGH] image;
+    gf_t [GF_M-1:0]                            preimage;
+    logic [GF_M-1:0]                           pivot;
+    logic [GF_M-1:LANE_CLEARED_HIGH]           target;
+    gf_t                                       partial;
+    logic                                      conflict;
+    gf_t                                       shift;
+    lane_mode_e                                mode;
+    logic                                      synd_zero;
+    logic                                      newton_ok;
+    logic                                      chain;
+  } lane_system_high_t;
+
+  typedef struct packed {
+    gf_t base;
+    gf_t kernel1;
+    gf_t kernel2;
+    gf_t shift;
+    lane_mode_e mode;
+    logic solved;
+    logic chain;
+  } lane_roots_t;
+
+  typedef struct packed {
+    gf_t [BCH_T-1:0] loc;
+    logic            solved;
+    logic            chain;
+  } lane_locs_t;
+
+  // selector: best candidate, and best with another flip set
+  typedef struct packed {
+    candidate_t best;
+    candidate_t second;
+  } leader_pair_t;
+
+  // selector lane register
+  typedef struct packed {
+    logic             valid;
+    flip_set_t        flips;
+    mag_t [BCH_T-1:0] corr_mag;
+  } select_lane_t;
+
   // decoding profile
   typedef struct packed {
     tp_t    tp;
@@ -172,12 +294,42 @@ package cyb_pkg;
     logic     chain_next;
   } desc_t;
 
+  // ingress block alignment
+  typedef enum logic [1:0] {
+    INGRESS_HUNT,
+    INGRESS_LOCKED,
+    INGRESS_EXPECT,
+    INGRESS_FILL
+  } ingress_state_e;
+
+  // descriptor ring entry
+  typedef struct packed {
+    epoch_t   epoch;
+    profile_t profile;
+    logic     chain_start;
+    logic     chain_next;
+  } ring_entry_t;
+
+  // side band of the BCH lanes, one per lane stage
+  typedef struct packed {
+    logic valid;
+    tp_t  tp;
+    logic chain_start;
+  } bch_band_t;
+
   // control word that travels with each codeword group down a stage
   typedef struct packed {
-    logic                          valid;
-    logic [$clog2(NUM_GROUPS)-1:0] group;
-    desc_t                         desc;
+    logic   valid;
+    group_t group;
+    desc_t  desc;
   } ctl_t;
+
+  // hard stage: column of a row decode's one flip in the row part, as group and row
+  typedef struct packed {
+    logic   valid;
+    group_t group;
+    row_t   row;
+  } hard_own_flip_t;
 
   // per-block status word on status_o
   typedef struct packed {

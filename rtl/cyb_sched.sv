@@ -14,13 +14,10 @@ module cyb_sched
     output tag_t                          tag_o
 );
 
-  localparam int unsigned GroupW = $clog2(NUM_GROUPS);
-  localparam logic [GroupW-1:0] LastGroup = GroupW'(NUM_GROUPS - 1);
   localparam int unsigned WarmSlots = (OFFSET + SLOT_TICKS - 1) / SLOT_TICKS;
   localparam int unsigned StartGroup = WarmSlots * SLOT_TICKS - OFFSET;
   localparam int unsigned WarmW = (WarmSlots > 0) ? $clog2(WarmSlots + 1) : 1;
 
-  typedef logic [GroupW-1:0] group_t;
   typedef logic [WarmW-1:0] warm_t;
 
   // The reader starts slot 0 in tick OFFSET. We start the group count at

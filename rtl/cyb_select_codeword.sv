@@ -27,12 +27,6 @@ module cyb_select_codeword
   localparam int unsigned NUM_ELEMENTS = 2 ** GF_M;
   localparam int unsigned EXT_DELAY = D_METRIC + D_BEST;
 
-  // best candidate, and best with another flip set
-  typedef struct packed {
-    candidate_t best;
-    candidate_t second;
-  } leader_t;
-
   // position of each field element, valid bit on top
   typedef logic [NUM_ELEMENTS-1:0][POS_W:0] position_table_t;
 
@@ -126,7 +120,7 @@ module cyb_select_codeword
   // The competitor is the winner's second or the loser's best or second, so
   // all four comparisons run side by side with the one for the best. On equal
   // metrics the candidate from the left, lower lanes, comes first.
-  function automatic leader_t combine(input leader_t left, input leader_t right);
+  function automatic leader_pair_t combine(input leader_pair_t left, input leader_pair_t right);
     logic    left_wins;
     logic    same_set;
     logic    left_over_second;
@@ -134,7 +128,7 @@ module cyb_select_codeword
     logic    right_over_second;
     logic    right_over_best;
     logic    second_first;
-    leader_t result;
+    leader_pair_t result;
 
     left_wins =
         precedes(left.best.valid, left.best.metric, right.best.valid, right.best.metric, 1'b1);
@@ -175,12 +169,12 @@ module cyb_select_codeword
   for (genvar level = 0; level <= TREE_LEVELS; level++) begin : g_tree
     localparam int unsigned COUNT = leaders_at(level);
 
-    leader_t [COUNT-1:0] leaders_d;
-    leader_t [COUNT-1:0] leaders;
+    leader_pair_t [COUNT-1:0] leaders_d;
+    leader_pair_t [COUNT-1:0] leaders;
 
     if (level == 0) begin : g_leaves
       for (genvar k = 0; k < LANES; k++) begin : g_leaf
-        assign leaders_d[k] = leader_t'{best: leaf[k], second: '0};
+        assign leaders_d[k] = leader_pair_t'{best: leaf[k], second: '0};
       end
     end else begin : g_nodes
       localparam int unsigned PREVIOUS = leaders_at(level - 1);
@@ -196,7 +190,7 @@ module cyb_select_codeword
     end
 
     if (level == CUT_LEAVES || level == CUT_FIRST || level == CUT_SECOND) begin : g_register
-      leader_t [COUNT-1:0] leaders_q;
+      leader_pair_t [COUNT-1:0] leaders_q;
 
       always_ff @(posedge clk_i) begin
         leaders_q <= leaders_d;

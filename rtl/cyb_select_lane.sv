@@ -22,14 +22,8 @@ module cyb_select_lane
   // Inlined, the lanes of the three soft stages make most of the top's code.
   /* verilator hier_block */
 
-  typedef struct packed {
-    logic             valid;
-    flip_set_t        flips;
-    mag_t [BCH_T-1:0] corr_mag;
-  } lane_t;
-
-  lane_t lane_d;
-  lane_t lane_q;
+  select_lane_t lane_d;
+  select_lane_t lane_q;
 
   // Tick 1: LRP hits and reliability look-ups
   //

@@ -29,22 +29,15 @@ module cyb_window_hold
 
   localparam int unsigned HoldDepth = (HOLD_TICKS > 0) ? HOLD_TICKS : 1;
 
-  typedef struct packed {
-    logic      resident;
-    tile_llr_t llr;
-    tile_ext_t ext_row;
-    tile_ext_t ext_col;
-  } held_t;
-
   // one register per held tile (a, b)
-  held_t [NUM_ADDRS-1:0][NUM_GROUPS-1:0] held;
+  held_tile_t [NUM_ADDRS-1:0][NUM_GROUPS-1:0] held;
 
   for (genvar row = 0; row < NUM_ADDRS; row++) begin : g_row
     for (genvar column = 0; column < NUM_GROUPS; column++) begin : g_column
       if (held_tile(row, column)) begin : g_held
         localparam int unsigned Bank = (row + column) % NUM_BANKS;
 
-        held_t held_q;
+        held_tile_t held_q;
 
         always_ff @(posedge clk_i) begin
           if (fwd_i.valid && (fwd_i.group == group_t'(column))) begin
@@ -85,8 +78,8 @@ module cyb_window_hold
   end
 
   // landing
-  logic  [NUM_BANKS-1:0] seen;
-  held_t [NUM_BANKS-1:0] land;
+  logic [NUM_BANKS-1:0] seen;
+  held_tile_t [NUM_BANKS-1:0] land;
 
   // The first held tile of a bank is its default output, so a bank with one
   // held tile needs no multiplexer.

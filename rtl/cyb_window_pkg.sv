@@ -6,7 +6,6 @@ package cyb_window_pkg;
 
   localparam int unsigned NUM_BANKS = NUM_GROUPS;
   localparam int unsigned NUM_ADDRS = NUM_GROUPS;
-  localparam int unsigned GROUP_W = $clog2(NUM_GROUPS);
   localparam int unsigned SOFT_BUFS = 2;
 
   // A block's plane lives from R4's copy, which lands a tick after R4 reads
@@ -31,7 +30,6 @@ package cyb_window_pkg;
   localparam int unsigned HOLD_TICKS = (int'(NUM_GROUPS) - 1 > HOLD_SPAN) ?
       int'(NUM_GROUPS) - 1 - HOLD_SPAN : 0;
 
-  typedef logic [GROUP_W-1:0] group_t;
   typedef logic [GROUP_W-1:0] addr_t;
   typedef llr_t [TILE-1:0][TILE-1:0] tile_llr_t;
   typedef ext_t [TILE-1:0][TILE-1:0] tile_ext_t;
@@ -74,6 +72,14 @@ package cyb_window_pkg;
   } plane_update_t;
 
   // (x + y) mod 18 and (x - y) mod 18 for x, y in 0 .. 17
+  // tile waiting in a slice-4 hold register
+  typedef struct packed {
+    logic      resident;
+    tile_llr_t llr;
+    tile_ext_t ext_row;
+    tile_ext_t ext_col;
+  } held_tile_t;
+
   function automatic group_t mod_add(input int unsigned x, input int unsigned y);
     int unsigned sum;
     sum = x + y;
