@@ -41,7 +41,6 @@ module cyb_bch_lane
   localparam int unsigned CLEARED_HIGH = 2 * PIVOTS_PER_STAGE;
 
   localparam int unsigned ROOTS = BCH_T;
-  localparam int unsigned LOC_COUNT_W = 3;
 
   // Locator forms, chosen from det (Peterson's determinant) and S1
   typedef enum logic [1:0] {

@@ -197,7 +197,7 @@ module cyb_hiho
       accepted[u] = decoded[u] && !guard_hit[u];
       uncorr_d[u] = active_out && !accepted[u];
       flip_d[u] = accepted[u] ? match[u] : '0;
-      anchor_d[u] = accepted[u] && (result[u].count <= 3'd1);
+      anchor_d[u] = accepted[u] && (result[u].count <= LOC_COUNT_W'(1));
     end
   end
 
@@ -213,27 +213,35 @@ module cyb_hiho
         row_hit[r] = 1'b0;
         for (int k = 0; k < NUM_GROUPS; k++) row_hit[r] |= match[u][CW_HALF+k*GROUP_ROWS+r];
       end
-      own_d[u].valid = anchor_d[u] && (result[u].count == 3'd1) && |group_hit;
+      own_d[u].valid = anchor_d[u] && (result[u].count == LOC_COUNT_W'(1)) && |group_hit;
       own_d[u].group = group_t'(onehot_index(group_hit));
       own_d[u].row   = row_t'(onehot_index({{(NUM_GROUPS - GROUP_ROWS) {1'b0}}, row_hit}));
     end
   end
 
+  group_bits_t                   flip_q;
+  group_bits_t                   flip_val_q;
+  logic        [CW_PER_TICK-1:0] uncorr_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctl_o    <= '0;
-      flip_o   <= '0;
-      uncorr_o <= '0;
+      flip_q   <= '0;
+      uncorr_q <= '0;
     end else begin
       ctl_o    <= ctl_q[DELAY-1];
-      flip_o   <= flip_d;
-      uncorr_o <= uncorr_d;
+      flip_q   <= flip_d;
+      uncorr_q <= uncorr_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    flip_val_o <= ~dec_q[DELAY-1];
+    flip_val_q <= ~dec_q[DELAY-1];
   end
+
+  assign flip_o     = flip_q;
+  assign flip_val_o = flip_val_q;
+  assign uncorr_o   = uncorr_q;
 
   // Anchors of the pair in decoding and of the previous one
   //

@@ -125,10 +125,12 @@ package cyb_pkg;
   } synd_t;
 
   // lane result: up to four error locators X = alpha^(431 - p)
+  localparam int unsigned LOC_COUNT_W = $clog2(BCH_T + 1);
+
   typedef struct packed {
-    logic            ok;
-    logic [2:0]      count;
-    gf_t [BCH_T-1:0] loc;
+    logic                   ok;
+    logic [LOC_COUNT_W-1:0] count;
+    gf_t [BCH_T-1:0]        loc;
   } bch_result_t;
 
   // reliability of each field element, indexed by locator
