@@ -1,5 +1,7 @@
 // Locator X_p = alpha^(431 - p) of a codeword position
 
+`include "cyb_assert.svh"
+
 module cyb_locator_rom
   import cyb_pkg::*;
 (
@@ -21,5 +23,20 @@ module cyb_locator_rom
 
   // Positions past 431 never occur and read as zero, which is no locator.
   assign loc_o = (pos_i < pos_t'(CW_LEN)) ? LOCATORS[pos_i] : '0;
+
+  // Every position has a locator, and no two share one.
+  function automatic logic locators_distinct();
+    logic [2**GF_M-1:0] seen;
+    seen = '0;
+    for (int unsigned position = 0; position < CW_LEN; position++) begin
+      if (LOCATORS[position] == '0 || seen[LOCATORS[position]]) return 1'b0;
+      seen[LOCATORS[position]] = 1'b1;
+    end
+    return 1'b1;
+  endfunction
+
+  if (!locators_distinct()) begin : g_table_check
+    $error("cyb_locator_rom: the locator table has a zero or repeated entry");
+  end
 
 endmodule

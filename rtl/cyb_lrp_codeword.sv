@@ -6,6 +6,8 @@
 // positions into column syndromes for the lanes. In a chain-start pair the
 // column part is known zero: decision 0, reliability 31, never an LRP.
 
+`include "cyb_assert.svh"
+
 module cyb_lrp_codeword
   import cyb_pkg::*;
 (
@@ -157,6 +159,32 @@ module cyb_lrp_codeword
       lrp_pos_o[i]  <= pos_q[i];
     end
   end
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  // No reset here, so the checks wait until the power-up contents have left
+  // the pipeline.
+  logic [LATENCY-1:0] settled_q;
+  logic               lrp_in_range;
+  logic               lrp_synd_match;
+
+  initial settled_q = '0;
+
+  always @(posedge clk_i) settled_q <= {settled_q[LATENCY-2:0], 1'b1};
+
+  always_comb begin
+    lrp_in_range   = 1'b1;
+    lrp_synd_match = 1'b1;
+    for (int unsigned i = 0; i < LRP_NUM; i++) begin
+      if (lrp_pos_o[i] >= pos_t'(CW_LEN)) lrp_in_range = 1'b0;
+      else if (lrp_synd_o[i] != pos_synd(32'(lrp_pos_o[i]))) lrp_synd_match = 1'b0;
+    end
+  end
+`endif
+
+  `CYB_ASSERT(LrpInRange, lrp_in_range, clk_i, settled_q[LATENCY-1])
+  `CYB_ASSERT(LrpSyndMatchesPosition, lrp_synd_match, clk_i, settled_q[LATENCY-1])
 
   if (LATENCY != 7 || D_SOFT_IN != 1 || D_LRP_SYND != 1) begin : g_depth_check
     $error("cyb_lrp_codeword: the pipeline is built for 1 + D_LRP + 1 ticks");

@@ -6,6 +6,8 @@
 // by rank: every comparison is made at once, each entry counts the entries
 // that come before it, and the count picks its place in the result.
 
+`include "cyb_assert.svh"
+
 module cyb_lrp_sort
   import cyb_pkg::*;
 (
@@ -166,6 +168,42 @@ module cyb_lrp_sort
   for (genvar i = 0; i < LRP_NUM; i++) begin : g_out
     assign lrp_pos_o[i] = g_level[NUM_MERGES].lists[0][i].pos;
   end
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  localparam int unsigned DEPTH = $countones(REGISTER_AFTER);
+
+  // No reset here, so the checks wait until the power-up contents have left
+  // the tournament.
+  logic  [DEPTH-1:0] settled_q;
+  logic              enough_included;
+  logic              chose_excluded;
+  logic              positions_distinct;
+  list_t             result;
+
+  initial settled_q = '0;
+
+  always @(posedge clk_i) settled_q <= {settled_q[DEPTH-2:0], 1'b1};
+
+  assign enough_included = $countones(~excluded_i) >= LRP_NUM;
+  assign result = g_level[NUM_MERGES].lists[0];
+
+  always_comb begin
+    chose_excluded     = 1'b0;
+    positions_distinct = 1'b1;
+    for (int unsigned i = 0; i < LRP_NUM; i++) begin
+      if (result[i].key.excluded) chose_excluded = 1'b1;
+      for (int unsigned j = i + 1; j < LRP_NUM; j++) begin
+        if (result[i].pos == result[j].pos) positions_distinct = 1'b0;
+      end
+    end
+  end
+`endif
+
+  `CYB_ASSERT(ExcludedOnlyWhenShort, $past(enough_included, DEPTH) |-> !chose_excluded, clk_i,
+              settled_q[DEPTH-1])
+  `CYB_ASSERT(LrpPositionsDistinct, positions_distinct, clk_i, settled_q[DEPTH-1])
 
   if (NUM_MERGES != 6 || $countones(REGISTER_AFTER) != D_LRP - 1) begin : g_depth_check
     $error("cyb_lrp_sort: register plan does not match D_LRP");

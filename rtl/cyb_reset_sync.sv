@@ -1,5 +1,7 @@
 // Reset synchronizer
 
+`include "cyb_assert.svh"
+
 module cyb_reset_sync #(
     parameter int unsigned STAGES = 2
 ) (
@@ -19,5 +21,10 @@ module cyb_reset_sync #(
   end
 
   assign rst_no = sync_q[STAGES-1];
+
+  // Assertions
+
+  `CYB_ASSERT(AssertWithinStages, !rst_ni |-> ##STAGES !rst_no, clk_i, 1'b1)
+  `CYB_ASSERT(ReleaseAfterStages, $rose(rst_no) |-> $past(rst_ni, STAGES), clk_i, rst_ni)
 
 endmodule

@@ -7,6 +7,8 @@
 // one with another flip set, and cyb_select_extrinsic writes the Pyndiah
 // extrinsic of all 432 positions.
 
+`include "cyb_assert.svh"
+
 module cyb_select_codeword
   import cyb_pkg::*;
 #(
@@ -253,6 +255,25 @@ module cyb_select_codeword
       .ext_o             (ext_o),
       .found_o           (found_o)
   );
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  // The slice has no reset, so the checks wait until the power-up contents
+  // have left the tree.
+  logic [EXT_DELAY-1:0] settled_q;
+
+  initial settled_q = '0;
+
+  always @(posedge clk_i) settled_q <= {settled_q[EXT_DELAY-2:0], 1'b1};
+`endif
+
+  `CYB_ASSERT(CompetitorNotAhead,
+              competitor.valid |-> (best.valid && best.metric <= competitor.metric), clk_i,
+              settled_q[EXT_DELAY-1])
+  `CYB_ASSERT(CompetitorOtherSet,
+              competitor.valid |-> (competitor.flips.lrp_flips != best.flips.lrp_flips), clk_i,
+              settled_q[EXT_DELAY-1])
 
   if (D_METRIC != 2 || D_EXT != 1 || D_BEST != 3) begin : g_depth_check
     $error("cyb_select_codeword: the pipeline is built for 2 + 3 + 1 ticks");

@@ -5,6 +5,8 @@
 // decision. Any other position gets the metric gap. The module has no
 // parameters, so that the simulator builds it once.
 
+`include "cyb_assert.svh"
+
 module cyb_select_extrinsic
   import cyb_pkg::*;
 (
@@ -27,6 +29,8 @@ module cyb_select_extrinsic
   /* verilator hier_block */
 
   ext_t [CW_LEN-1:0] ext_d;
+  ext_t [CW_LEN-1:0] ext_q;
+  logic              found_q;
   ext_t              beta_pos;
   ext_t              beta_neg;
   ext_t              gap_pos;
@@ -73,8 +77,25 @@ module cyb_select_extrinsic
   end
 
   always_ff @(posedge clk_i) begin
-    ext_o   <= ext_d;
-    found_o <= best_valid_i;
+    ext_q   <= ext_d;
+    found_q <= best_valid_i;
   end
+
+  assign ext_o   = ext_q;
+  assign found_o = found_q;
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  // The slice has no reset, so the check skips the first tick, whose
+  // register contents are from power-up.
+  logic settled_q;
+
+  initial settled_q = 1'b0;
+
+  always @(posedge clk_i) settled_q <= 1'b1;
+`endif
+
+  `CYB_ASSERT(NoCandidateNoExtrinsic, !found_q |-> ext_q == '0, clk_i, settled_q)
 
 endmodule

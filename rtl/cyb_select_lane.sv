@@ -5,6 +5,8 @@
 // next tick it sums the metric over the flip set. The pattern and the lane's
 // enable are ports, not parameters, so that the simulator builds the lane once.
 
+`include "cyb_assert.svh"
+
 module cyb_select_lane
   import cyb_pkg::*;
 (
@@ -83,5 +85,26 @@ module cyb_select_lane
   // the correction count is not needed, only the locators
   logic unused_count;
   assign unused_count = ^result_i.count;
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  // The lane has no reset, so the check skips the first tick.
+  logic settled_q;
+  logic keep_used;
+
+  initial settled_q = 1'b0;
+
+  always @(posedge clk_i) settled_q <= 1'b1;
+
+  always_comb begin
+    keep_used = 1'b1;
+    for (int unsigned j = 0; j < BCH_T; j++) begin
+      if (lane_q.flips.keep[j] && lane_q.flips.loc[j] == '0) keep_used = 1'b0;
+    end
+  end
+`endif
+
+  `CYB_ASSERT(KeepOnlyUsedLocators, keep_used, clk_i, settled_q)
 
 endmodule

@@ -7,6 +7,8 @@
 // this tick is reported apart, because only the forward copy may take a
 // write then.
 
+`include "cyb_assert.svh"
+
 module cyb_window_owner
   import cyb_pkg::*;
   import cyb_window_pkg::*;
@@ -147,5 +149,28 @@ module cyb_window_owner
       end
     end
   end
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  logic arrivals_clash;
+
+  always_comb begin
+    arrivals_clash = 1'b0;
+    for (int unsigned first = 0; first < NUM_ARRIVALS; first++) begin
+      for (int unsigned second = first + 1; second < NUM_ARRIVALS; second++) begin
+        for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+          if (arrive_en_i[first][bank] && arrive_en_i[second][bank]
+              && (arrive_buf_i[first] == arrive_buf_i[second])
+              && (arrive_addr_i[first][bank] == arrive_addr_i[second][bank])) begin
+            arrivals_clash = 1'b1;
+          end
+        end
+      end
+    end
+  end
+`endif
+
+  `CYB_ASSERT(ArrivalsApart, !arrivals_clash, clk_i, rst_ni)
 
 endmodule
