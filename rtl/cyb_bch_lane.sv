@@ -36,7 +36,6 @@ module cyb_bch_lane
   localparam int unsigned DELAY_STAGES = D_LANE - LOGIC_STAGES;
 
   localparam int unsigned ROOTS = BCH_T;
-  localparam int unsigned LOC_COUNT_W = 3;
 
   // GF(2^9) helpers
 
