@@ -83,8 +83,8 @@ correction measurements in the model, `make test-long` and
 ## Release
 
 This is release 1.0. Every CI group passes in `.ci/run` (lint, test, elab,
-coverage, mutants and formal, 214 checks and the one known failure below,
-in 27 minutes on the 8-core development machine), every unit of `make pnr`
+coverage, mutants and formal, 239 checks with no known failure, in 28
+minutes on the 8-core development machine), every unit of `make pnr`
 passes its layout, sign-off and equivalence checks, and the netlist tests
 pass. The known issues below hold missed figures and parts not built, and
 no missing feature, data corruption or hang.
@@ -103,10 +103,10 @@ the RTL.
 | 93/93/93 vs 42/15/15 at 1.5e-2 (1,000 blocks) | no higher | met: 0 against 2 errors | `make correction` |
 | 93/93/93 vs 42/15/15 at 1.7e-2 (1,000 blocks) | no higher | met: 11,104 against 11,747 errors | `make correction` |
 | 93/93/93 vs 42/15/15 at 1.9e-2 (1,000 blocks) | no higher | missed: 409,463 against 379,144 errors | `make correction` |
-| Line coverage of the RTL | 90% | 97.8% (1,525 of 1,560) | `make coverage` |
-| Branch coverage of the RTL | 90% | 96.8% (269 of 278) | `make coverage` |
+| Line coverage of the RTL | 90% | 99.5% (1,653 of 1,662) | `make coverage` |
+| Branch coverage of the RTL | 90% | 98.2% (279 of 284) | `make coverage` |
 | Test plan cover points | all hit | 39 of 39 | `make coverage` |
-| CI time, all six groups | about 30 minutes | 27 minutes on 8 cores | `.ci/run` |
+| CI time, all six groups | about 30 minutes | 28 minutes on 8 cores | `.ci/run` |
 | Full size (TP_LANES = 93): full rate, tp 93 to 1 and back mid-stream, saturated LLRs, random commits | bit-exact against the model | met: 4 of 4 | `make test-full-size` |
 | 1,000 random commits under full-rate traffic at TP_LANES = 93 | bit-exact, final epoch 1000 | met: 808 blocks, 14,783 cycles | `make test-long` (`top_commit_1000_tp93`) |
 
