@@ -83,8 +83,9 @@ correction measurements in the model, `make test-long` and
 ## Release
 
 This is release 1.0. Every CI group passes in `.ci/run` (lint, test, elab,
-coverage, mutants and formal, 239 checks with no known failure, in 28
-minutes on the 8-core development machine), every unit of `make pnr`
+coverage, mutants and formal, 239 checks with no known failure, in 33
+minutes on the 8-core development machine while layout runs shared it),
+every unit of `make pnr`
 passes its layout, sign-off and equivalence checks, and the netlist tests
 pass. The known issues below hold missed figures and parts not built, and
 no missing feature, data corruption or hang.
@@ -106,7 +107,7 @@ the RTL.
 | Line coverage of the RTL | 90% | 99.5% (1,653 of 1,662) | `make coverage` |
 | Branch coverage of the RTL | 90% | 98.2% (279 of 284) | `make coverage` |
 | Test plan cover points | all hit | 39 of 39 | `make coverage` |
-| CI time, all six groups | about 30 minutes | 28 minutes on 8 cores | `.ci/run` |
+| CI time, all six groups | about 30 minutes | 33 minutes on 8 cores, with layout runs beside it | `.ci/run` |
 | Full size (TP_LANES = 93): full rate, tp 93 to 1 and back mid-stream, saturated LLRs, random commits | bit-exact against the model | met: 4 of 4 | `make test-full-size` |
 | 1,000 random commits under full-rate traffic at TP_LANES = 93 | bit-exact, final epoch 1000 | met: 808 blocks, 14,783 cycles | `make test-long` (`top_commit_1000_tp93`) |
 
@@ -188,7 +189,7 @@ by one soft bank with one buffer of 864-bit tiles. Port delays count from
 the clock's arrival at one of the unit's own registers at each corner, with
 separate minimum and maximum budgets. Slack is the worst slack and the
 total negative slack in ps. Cells include the port and hold buffers that
-the flow adds.
+the flow adds. Every row was laid out again on the RTL of this release.
 
 | Unit | Size | Cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|
