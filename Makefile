@@ -26,6 +26,14 @@ VERILATOR ?= verilator
 SLANG ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
 
+# carrier phase recovery, a top of its own
+CPR_TOP := cyb_cpr
+CPR_SIM_LIST := $(RTL_DIR)/cyb_cpr.f
+CPR_SYN_LIST := $(RTL_DIR)/cyb_cpr_asap7.f
+CPR_PKG_FILES := $(RTL_DIR)/cyb_cpr_pkg.sv
+CPR_UNITS := cyb_cpr_metric cyb_cpr_estimate cyb_cpr_rotate cyb_cpr_frame cyb_cpr_pilot \
+	cyb_cpr_delay cyb_cpr_ctrl
+
 # design
 TOP := cyb_sdfec
 CLOCK_GATE := cyb_clock_gate
@@ -57,6 +65,7 @@ COVERAGE_RUNS :=
 COVERAGE_REPORTS :=
 FORMAL_RUNS :=
 -include $(sort $(wildcard dv/model/model.mk dv/harness/harness.mk dv/unit/*/unit.mk dv/formal/formal.mk))
+-include $(sort $(wildcard dv/cpr/*/*.mk dv/cpr/unit/*/unit.mk))
 # The coverage fragment reuses the test fragments' sources and run options.
 include dv/coverage/coverage.mk
 
@@ -193,10 +202,10 @@ elab-tp%:
 # The soft stage's LRP finder and selector are twelve identical codeword
 # slices each; a whole unit runs synthesis out of memory, so we take one slice.
 SYNTH_UNITS := cyb_bch_lane cyb_hiho cyb_lrp_codeword cyb_select_codeword \
-	cyb_desc_ring cyb_ingress cyb_egress cyb_ctrl
+	cyb_desc_ring cyb_ingress cyb_egress cyb_ctrl $(CPR_UNITS)
 SYNTH_PARAMS_cyb_select_codeword := LANES=93
 SYNTH_DIR := $(FLOW_DIR)/synth
-SYNTH_FILES = $(PKG_FILES) $(RTL_DIR)/asap7/$(CLOCK_GATE).sv
+SYNTH_FILES = $(PKG_FILES) $(CPR_PKG_FILES) $(RTL_DIR)/asap7/$(CLOCK_GATE).sv
 synth_constraints = syn/constraints/cyb_block.sdc $(wildcard syn/constraints/$(1).sdc)
 synth_resets = $(or $(SYNTH_RESETS_$(1)),rst_ni)
 
