@@ -3,9 +3,10 @@
 # The Makefile calls only the macros below, so a change of tools stays in
 # this folder. Which tool runs each step is listed in tools/README.rst.
 
-# Design-rule elaboration of the whole design: $(1) top, $(2) TP_LANES, $(3) file list.
-# The clock gate holds a latch by design and stays a black box.
-elab_command = gatesyn lint --top $(1) -G TP_LANES=$(2) --rules chip --no-latches \
+# Design-rule elaboration of the whole design: $(1) top, $(2) TP_LANES or empty for
+# a top without that parameter, $(3) file list. The clock gate holds a latch by
+# design and stays a black box.
+elab_command = gatesyn lint --top $(1) $(if $(2),-G TP_LANES=$(2)) --rules chip --no-latches \
 	--blackbox $(CLOCK_GATE) -F $(3)
 
 # Synthesis and slow-corner timing of one unit or part: $(1) name, $(2) output folder
