@@ -1,0 +1,637 @@
+// Pilot detector of one polarization
+//
+// The first stage takes the quadrant offset of each pilot and closes the
+// step record of every pilot's interval. The second stage is the only loop:
+// votes against c_ref, the history of HISTORY pilots, and the acquisition,
+// slip and loss decisions with the c_ref and lock update. Off the loop, the
+// following ticks find each event's start in the history as it stood before
+// the clear, apply the two lower limits and issue the event.
+
+`include "cyb_assert.svh"
+
+module cyb_cpr_pilot
+  import cyb_cpr_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  frame_info_t                     info_i,
+    input  sym_t        [  PILOT_SLOTS-1:0] pilot_i,
+    input  logic        [2*PILOT_SLOTS-1:0] sign_i,
+    input  step_cycle_t                     step_i,
+    input  settings_t                       settings_i,
+    output det_report_t                     report_o,
+    output cpr_event_t                      event_o
+);
+
+  localparam int unsigned SlotW = $clog2(PILOT_SLOTS);
+  localparam int unsigned CountW = $clog2(PILOT_SLOTS + 1);
+  localparam int unsigned TallyW = $clog2(HISTORY + 1);
+  localparam int unsigned EntryMax = ROT_DEPTH + BACK_LIMIT;
+  localparam int unsigned EntryW = $clog2(EntryMax + 1);
+  localparam int unsigned QuadCount = 1 << QUAD_W;
+
+  typedef logic [BACK_W-1:0] age_t;
+  typedef logic [SlotW-1:0] slot_t;
+  typedef logic [SUB_W-1:0] sub_t;
+  typedef logic [CountW-1:0] count_t;
+  typedef logic [TallyW-1:0] tally_t;
+
+  // Ages count cycles back from the cycle in the stage. Anything older than
+  // BACK_LIMIT is clamped to the limit later, so ages stop at AgeBeyond,
+  // which also stands for position 0 before the first pilot.
+  localparam age_t AgeBeyond = age_t'(BACK_LIMIT + 1);
+
+  // slips that an unwrap step can explain
+  localparam quad_t SlipDown = 2'd1;
+  localparam quad_t SlipUp = 2'd3;
+
+  typedef struct packed {
+    age_t  age;
+    slot_t slot;
+  } pilot_mark_t;
+
+  typedef struct packed {
+    logic valid;
+    age_t age;
+    sub_t sub;
+  } step_mark_t;
+
+  // one pilot's interval: it begins after the previous pilot position
+  typedef struct packed {
+    pilot_mark_t previous;
+    pilot_mark_t pilot;
+    step_mark_t  down;
+    step_mark_t  up;
+  } interval_t;
+
+  function automatic age_t age_next(age_t age);
+    age_next = (age >= AgeBeyond) ? AgeBeyond : age + 1'b1;
+  endfunction
+
+  function automatic interval_t interval_next(interval_t interval);
+    interval_next = interval;
+    interval_next.previous.age = age_next(interval.previous.age);
+    interval_next.pilot.age = age_next(interval.pilot.age);
+    interval_next.down.age = age_next(interval.down.age);
+    interval_next.up.age = age_next(interval.up.age);
+  endfunction
+
+  // the pilot slot whose interval holds the first symbol of sub-block j
+  function automatic int unsigned sub_segment(int unsigned j);
+    sub_segment = (SUB * j + PILOT_SPACING - 1) / PILOT_SPACING;
+  endfunction
+
+  function automatic logic position_before(age_t age, lane_t lane, age_t other_age,
+                                           lane_t other_lane);
+    position_before = (age > other_age) || ((age == other_age) && (lane < other_lane));
+  endfunction
+
+  function automatic logic settings_legal(vote_t v, vote_t t);
+    settings_legal = (v != '0) && (v <= vote_t'(HISTORY)) && (t <= v) && ({t, 1'b0} > {1'b0, v});
+  endfunction
+
+  // cycles since reset
+  logic [EntryW-1:0] entered_q;
+  logic              in_valid;
+  age_t              back_limit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entered_q <= '0;
+    end else if (entered_q != EntryW'(EntryMax)) begin
+      entered_q <= entered_q + 1'b1;
+    end
+  end
+
+  assign in_valid   = (entered_q >= EntryW'(ROT_DEPTH));
+  assign back_limit = in_valid ? age_t'(entered_q - EntryW'(ROT_DEPTH)) : '0;
+
+  // offsets of the pilot slots
+  logic  [PILOT_SLOTS-1:0] pilot;
+  quad_t [PILOT_SLOTS-1:0] offset;
+
+  always_comb begin
+    sym_t sent;
+    pilot = in_valid ? info_i.pilot : '0;
+    for (int p = 0; p < PILOT_SLOTS; p++) begin
+      sent.i    = sign_i[2*p] ? -sample_t'(LEVEL_OUTER) : sample_t'(LEVEL_OUTER);
+      sent.q    = sign_i[2*p+1] ? -sample_t'(LEVEL_OUTER) : sample_t'(LEVEL_OUTER);
+      offset[p] = quadrant(pilot_i[p]) - quadrant(sent);
+    end
+  end
+
+  // interval records
+  interval_t                   pending_q;
+  interval_t                   pending_d;
+  interval_t [PILOT_SLOTS-1:0] slot_interval;
+
+  // Steps of the cycles before cycle 0 can only reach the first interval,
+  // and the lower limit moves any of them to position 0 anyway.
+  always_comb begin
+    interval_t running;
+    running = interval_next(pending_q);
+    slot_interval = '0;
+    for (int p = 0; p <= PILOT_SLOTS; p++) begin
+      for (int j = 0; j < NUM_SUB; j++) begin
+        if (sub_segment(j) == p) begin
+          if (step_i[j].down) begin
+            running.down = '{valid: 1'b1, age: '0, sub: sub_t'(j)};
+          end
+          if (step_i[j].up) begin
+            running.up = '{valid: 1'b1, age: '0, sub: sub_t'(j)};
+          end
+        end
+      end
+      if (p < PILOT_SLOTS) begin
+        if (pilot[p]) begin
+          running.pilot = '{age: '0, slot: slot_t'(p)};
+          slot_interval[p] = running;
+          running.previous = running.pilot;
+          running.down.valid = 1'b0;
+          running.up.valid = 1'b0;
+        end
+      end
+    end
+    pending_d = running;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '{
+          previous: '{age: AgeBeyond, slot: '0},
+          pilot: '{age: AgeBeyond, slot: '0},
+          down: '{valid: 1'b0, age: AgeBeyond, sub: '0},
+          up: '{valid: 1'b0, age: AgeBeyond, sub: '0}
+      };
+    end else begin
+      pending_q <= pending_d;
+    end
+  end
+
+  // new pilots, newest first
+  count_t                      new_count;
+  quad_t     [PILOT_SLOTS-1:0] new_offset;
+  interval_t [PILOT_SLOTS-1:0] new_interval;
+  logic      [PILOT_SLOTS-1:0] new_window;
+  logic      [    HISTORY-1:0] old_window;
+
+  always_comb begin
+    new_count = '0;
+    new_offset = '0;
+    new_interval = '0;
+    for (int p = 0; p < PILOT_SLOTS; p++) begin
+      if (pilot[p]) begin
+        new_count = new_count + 1'b1;
+        for (int i = PILOT_SLOTS - 1; i > 0; i--) begin
+          new_offset[i]   = new_offset[i-1];
+          new_interval[i] = new_interval[i-1];
+        end
+        new_offset[0]   = offset[p];
+        new_interval[0] = slot_interval[p];
+      end
+    end
+
+    for (int i = 0; i < PILOT_SLOTS; i++) begin
+      new_window[i] = (i < int'(new_count)) && (i < int'(settings_i.v));
+    end
+    for (int j = 0; j < HISTORY; j++) begin
+      old_window[j] = (j + int'(new_count) < int'(settings_i.v));
+    end
+  end
+
+  // correction turned on at a frame start
+  logic corr_en_q;
+  logic corr_on;
+
+  assign corr_on = in_valid && info_i.accepted && settings_i.corr_en && !corr_en_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corr_en_q <= SETTINGS_RESET.corr_en;
+    end else if (in_valid) begin
+      corr_en_q <= settings_i.corr_en;
+    end
+  end
+
+  // entry register, depth ROT_DEPTH + 1
+  logic                        entry_votes_q;
+  count_t                      entry_count_q;
+  quad_t     [PILOT_SLOTS-1:0] entry_offset_q;
+  interval_t [PILOT_SLOTS-1:0] entry_interval_q;
+  logic      [PILOT_SLOTS-1:0] entry_new_window_q;
+  logic      [    HISTORY-1:0] entry_old_window_q;
+  vote_t                       entry_t_q;
+  logic                        entry_corr_en_q;
+  logic                        entry_corr_on_q;
+  age_t                        entry_limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_votes_q      <= 1'b0;
+      entry_count_q      <= '0;
+      entry_new_window_q <= '0;
+      entry_old_window_q <= '0;
+      entry_t_q          <= SETTINGS_RESET.t;
+      entry_corr_en_q    <= 1'b0;
+      entry_corr_on_q    <= 1'b0;
+      entry_limit_q      <= '0;
+    end else begin
+      entry_votes_q      <= in_valid && info_i.votes && (new_count != '0);
+      entry_count_q      <= new_count;
+      entry_new_window_q <= new_window;
+      entry_old_window_q <= old_window;
+      entry_t_q          <= settings_i.t;
+      entry_corr_en_q    <= in_valid && settings_i.corr_en;
+      entry_corr_on_q    <= corr_on;
+      entry_limit_q      <= back_limit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    entry_offset_q   <= new_offset;
+    entry_interval_q <= new_interval;
+  end
+
+  // vote, decision and history: the one-tick loop
+  quad_t                    c_ref_q;
+  quad_t                    c_ref_d;
+  logic                     lock_q;
+  logic                     lock_d;
+  logic                     acquired_q;
+  logic   [    HISTORY-1:0] history_q;
+  logic   [    HISTORY-1:0] history_d;
+  quad_t  [    HISTORY-1:0] vote_q;
+  quad_t  [    HISTORY-1:0] vote_d;
+
+  quad_t  [PILOT_SLOTS-1:0] new_vote;
+  logic   [    HISTORY-1:0] appended;
+  tally_t [  QuadCount-1:0] tally;
+  logic   [  QuadCount-1:0] reaches;
+  tally_t                   disagree;
+  logic                     reached;
+  quad_t                    reached_k;
+  logic                     acq;
+  logic                     slip;
+  logic                     loss;
+  count_t                   mismatches;
+
+  always_comb begin
+    for (int i = 0; i < PILOT_SLOTS; i++) begin
+      new_vote[i] = entry_offset_q[i] - c_ref_q;
+    end
+
+    tally = '0;
+    for (int k = 0; k < QuadCount; k++) begin
+      for (int i = 0; i < PILOT_SLOTS; i++) begin
+        tally[k] = tally[k] + tally_t'(entry_new_window_q[i] && (new_vote[i] == quad_t'(k)));
+      end
+      for (int j = 0; j < HISTORY; j++) begin
+        tally[k] = tally[k] + tally_t'(entry_old_window_q[j] && history_q[j] &&
+                                       (vote_q[j] == quad_t'(k)));
+      end
+    end
+    disagree  = tally[1] + tally[2] + tally[3];
+
+    // T > V/2, so at most one k reaches T
+    reached_k = '0;
+    for (int k = 0; k < QuadCount; k++) begin
+      reaches[k] = (tally[k] >= tally_t'(entry_t_q));
+      if (reaches[k]) begin
+        reached_k = quad_t'(k);
+      end
+    end
+    reached = (reaches != '0);
+
+    acq = entry_votes_q && !lock_q && reached;
+    slip = entry_votes_q && lock_q && reached && (reached_k != '0);
+    loss = entry_votes_q && lock_q && !slip && (disagree >= tally_t'(entry_t_q));
+
+    mismatches = '0;
+    for (int i = 0; i < PILOT_SLOTS; i++) begin
+      mismatches = mismatches + count_t'((i < int'(entry_count_q)) && (new_vote[i] != '0));
+    end
+  end
+
+  // history after appending the cycle's pilots, before any clear
+  always_comb begin
+    appended = history_q;
+    vote_d   = vote_q;
+    if (entry_votes_q) begin
+      for (int i = 0; i < HISTORY; i++) begin
+        if (i < int'(entry_count_q)) begin
+          appended[i] = 1'b1;
+          vote_d[i]   = new_vote[i];
+        end else begin
+          appended[i] = history_q[i-int'(entry_count_q)];
+          vote_d[i]   = vote_q[i-int'(entry_count_q)];
+        end
+      end
+    end
+
+    history_d = (acq || slip || loss) ? '0 : appended;
+    c_ref_d   = (acq || slip) ? c_ref_q + reached_k : c_ref_q;
+    lock_d    = acq || (lock_q && !loss);
+  end
+
+  // The step records ride with the votes but stay out of the loop. They are
+  // never cleared, so after a declaration the locator reads the history as
+  // it stood before the clear from the same register.
+  interval_t [HISTORY-1:0] record_q;
+  interval_t [HISTORY-1:0] record_d;
+
+  always_comb begin
+    for (int j = 0; j < HISTORY; j++) begin
+      record_d[j] = interval_next(record_q[j]);
+    end
+    if (entry_votes_q) begin
+      for (int i = 0; i < HISTORY; i++) begin
+        if (i < int'(entry_count_q)) begin
+          record_d[i] = entry_interval_q[i];
+        end else begin
+          record_d[i] = interval_next(record_q[i-int'(entry_count_q)]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_ref_q    <= '0;
+      lock_q     <= 1'b0;
+      acquired_q <= 1'b0;
+      history_q  <= '0;
+      vote_q     <= '0;
+    end else begin
+      c_ref_q    <= c_ref_d;
+      lock_q     <= lock_d;
+      acquired_q <= acquired_q || acq;
+      history_q  <= history_d;
+      vote_q     <= vote_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    record_q <= record_d;
+  end
+
+  // decision register, depth ROT_DEPTH + 2
+  logic                 decide_acq_q;
+  logic                 decide_slip_q;
+  logic                 decide_loss_q;
+  logic                 decide_first_q;
+  quad_t                decide_k_q;
+  logic                 decide_issue_q;
+  logic                 decide_corr_on_q;
+  count_t               decide_pilots_q;
+  count_t               decide_mismatches_q;
+  age_t                 decide_limit_q;
+  logic   [HISTORY-1:0] decide_history_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decide_acq_q        <= 1'b0;
+      decide_slip_q       <= 1'b0;
+      decide_loss_q       <= 1'b0;
+      decide_first_q      <= 1'b0;
+      decide_k_q          <= '0;
+      decide_issue_q      <= 1'b0;
+      decide_corr_on_q    <= 1'b0;
+      decide_pilots_q     <= '0;
+      decide_mismatches_q <= '0;
+      decide_limit_q      <= '0;
+      decide_history_q    <= '0;
+    end else begin
+      decide_acq_q        <= acq;
+      decide_slip_q       <= slip;
+      decide_loss_q       <= loss;
+      decide_first_q      <= acq && !acquired_q;
+      decide_k_q          <= reached_k;
+      decide_issue_q      <= entry_corr_on_q || (entry_corr_en_q && (acq || slip));
+      decide_corr_on_q    <= entry_corr_on_q;
+      decide_pilots_q     <= entry_votes_q ? entry_count_q : '0;
+      decide_mismatches_q <= entry_votes_q ? mismatches : '0;
+      decide_limit_q      <= entry_limit_q;
+      decide_history_q    <= appended;
+    end
+  end
+
+  // counted decisions, depth DECIDE_DEPTH
+  det_report_t report_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_q <= '0;
+    end else begin
+      report_q.slip       <= decide_slip_q;
+      report_q.acq        <= decide_acq_q;
+      report_q.loss       <= decide_loss_q;
+      report_q.lock       <= lock_q;
+      report_q.pilots     <= PILOT_COUNT_W'(decide_pilots_q);
+      report_q.mismatches <= PILOT_COUNT_W'(decide_mismatches_q);
+    end
+  end
+
+  assign report_o = report_q;
+
+  // The top passes this polarization's signs on sign_i, and the detector
+  // needs none of the estimator's or the exit's settings.
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    info_i.sign_x,
+    info_i.sign_y,
+    settings_i.k,
+    settings_i.psel,
+    settings_i.f,
+    settings_i.seed_x,
+    settings_i.seed_y,
+    settings_i.bypass
+  };
+
+  // assertions
+  `CYB_ASSERT(PilotsOnlyFramed, in_valid && (info_i.pilot != '0) |-> info_i.framed, clk_i, rst_ni)
+  `CYB_ASSERT(AcceptedAtBoundary, in_valid && info_i.accepted |-> info_i.boundary, clk_i, rst_ni)
+  `CYB_ASSERT(SettingsLegal, in_valid |-> settings_legal(settings_i.v, settings_i.t), clk_i, rst_ni)
+  `CYB_ASSERT(OneDeclaration, $onehot0({decide_acq_q, decide_slip_q, decide_loss_q}), clk_i, rst_ni)
+  `CYB_ASSERT(AtMostOneReaches, entry_votes_q |-> $onehot0(reaches), clk_i, rst_ni)
+  `CYB_ASSERT(PilotCount, report_q.pilots <= PILOT_COUNT_W'(PILOT_SLOTS), clk_i, rst_ni)
+  `CYB_ASSERT(MismatchCount, report_q.mismatches <= report_q.pilots, clk_i, rst_ni)
+  `CYB_ASSERT(ReferenceOnDeclaration,
+              (c_ref_q != $past(c_ref_q)) |-> decide_acq_q || decide_slip_q, clk_i, rst_ni)
+  `CYB_ASSERT(AcquireOnlyUnlocked, decide_acq_q |-> !$past(lock_q), clk_i, rst_ni)
+  `CYB_ASSERT(HistoryPacked, ((history_q + 1'b1) & history_q) == '0, clk_i, rst_ni)
+  `CYB_ASSERT(NoPilotsBeforeEntry, !in_valid |-> (new_count == '0), clk_i, rst_ni)
+
+  `CYB_COVER(CoverAcquisition, decide_acq_q, clk_i, rst_ni)
+  `CYB_COVER(CoverRelock, decide_acq_q && !decide_first_q, clk_i, rst_ni)
+  `CYB_COVER(CoverSlip, decide_slip_q, clk_i, rst_ni)
+  `CYB_COVER(CoverLoss, decide_loss_q, clk_i, rst_ni)
+  `CYB_COVER(CoverCorrectionOn, decide_corr_on_q, clk_i, rst_ni)
+  `CYB_COVER(CoverFullHistory, &history_q, clk_i, rst_ni)
+
+  // event start from the history before the clear
+  logic        [HISTORY-1:0] zero;
+  logic        [HISTORY-1:0] newest_zero;
+  logic        [HISTORY-1:0] after_zero;
+  logic        [HISTORY-1:0] oldest;
+  logic                      has_zero;
+  pilot_mark_t               fallback;
+  step_mark_t                step;
+  age_t                      start_age;
+  lane_t                     start_lane;
+
+  always_comb begin
+    zero = '0;
+    for (int i = 0; i < HISTORY; i++) begin
+      zero[i] = decide_history_q[i] && (vote_q[i] == '0);
+    end
+    newest_zero = zero & ~(zero - 1'b1);
+    has_zero = (zero != '0);
+    oldest = decide_history_q & ~(decide_history_q >> 1);
+
+    // A down-step explains a slip of 1 and an up-step a slip of 3. The
+    // interval searched is the one after a, or the oldest when no pilot
+    // agreed, and the newest pilot has no interval after it.
+    after_zero = has_zero ? (newest_zero >> 1) : oldest;
+    fallback = '0;
+    step = '0;
+    for (int i = 0; i < HISTORY; i++) begin
+      if (has_zero ? newest_zero[i] : oldest[i]) begin
+        fallback = has_zero ? record_q[i].pilot : record_q[i].previous;
+      end
+      if (after_zero[i]) begin
+        if (decide_k_q == SlipDown) begin
+          step = record_q[i].down;
+        end else if (decide_k_q == SlipUp) begin
+          step = record_q[i].up;
+        end
+      end
+    end
+
+    if (step.valid) begin
+      start_age  = step.age;
+      start_lane = lane_t'(SUB * step.sub);
+    end else begin
+      start_age  = fallback.age;
+      start_lane = lane_t'(PILOT_SPACING * fallback.slot + 1);
+    end
+  end
+
+  // locate register, depth DECIDE_DEPTH
+  logic  locate_issue_q;
+  logic  locate_corr_on_q;
+  logic  locate_first_q;
+  quad_t locate_value_q;
+  age_t  locate_limit_q;
+  age_t  locate_age_q;
+  lane_t locate_lane_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      locate_issue_q   <= 1'b0;
+      locate_corr_on_q <= 1'b0;
+      locate_first_q   <= 1'b0;
+      locate_value_q   <= '0;
+      locate_limit_q   <= '0;
+      locate_age_q     <= '0;
+      locate_lane_q    <= '0;
+    end else begin
+      locate_issue_q   <= decide_issue_q;
+      locate_corr_on_q <= decide_corr_on_q;
+      locate_first_q   <= decide_first_q;
+      locate_value_q   <= c_ref_q;
+      locate_limit_q   <= decide_limit_q;
+      locate_age_q     <= start_age;
+      locate_lane_q    <= start_lane;
+    end
+  end
+
+  // lower limit, two registers to depth EVENT_DEPTH - 1
+  logic  [1:0] limit_issue_q;
+  quad_t [1:0] limit_value_q;
+  age_t  [1:0] limit_age_q;
+  lane_t [1:0] limit_lane_q;
+  age_t        limited_age;
+  lane_t       limited_lane;
+
+  always_comb begin
+    limited_age  = locate_age_q;
+    limited_lane = locate_lane_q;
+    if (locate_corr_on_q) begin
+      limited_age  = '0;
+      limited_lane = '0;
+    end else if (locate_first_q || (locate_age_q > locate_limit_q)) begin
+      limited_age  = locate_limit_q;
+      limited_lane = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_issue_q <= '0;
+      limit_value_q <= '0;
+      limit_age_q   <= '0;
+      limit_lane_q  <= '0;
+    end else begin
+      limit_issue_q <= {limit_issue_q[0], locate_issue_q};
+      limit_value_q <= {limit_value_q[0], locate_value_q};
+      limit_age_q   <= {limit_age_q[0], limited_age};
+      limit_lane_q  <= {limit_lane_q[0], limited_lane};
+    end
+  end
+
+  // previous event limit and issue, depth EVENT_DEPTH
+  logic       last_valid_q;
+  age_t       last_age_q;
+  lane_t      last_lane_q;
+  age_t       last_age;
+  logic       before_last;
+  age_t       final_age;
+  lane_t      final_lane;
+  cpr_event_t event_q;
+
+  assign last_age = age_next(last_age_q);
+  assign before_last = last_valid_q && position_before(
+      limit_age_q[1], limit_lane_q[1], last_age, last_lane_q
+  );
+  assign final_age = before_last ? last_age : limit_age_q[1];
+  assign final_lane = before_last ? last_lane_q : limit_lane_q[1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+      last_age_q   <= AgeBeyond;
+      last_lane_q  <= '0;
+      event_q      <= '0;
+    end else begin
+      last_valid_q <= last_valid_q || limit_issue_q[1];
+      last_age_q <= limit_issue_q[1] ? final_age : last_age;
+      last_lane_q <= limit_issue_q[1] ? final_lane : last_lane_q;
+      event_q <= '{
+          valid: limit_issue_q[1],
+          back: limit_issue_q[1] ? final_age : '0,
+          lane: limit_issue_q[1] ? final_lane : '0,
+          value: limit_issue_q[1] ? limit_value_q[1] : '0
+      };
+    end
+  end
+
+  assign event_o = event_q;
+
+  `CYB_ASSERT(EventBackInRange, event_q.valid |-> (event_q.back <= BACK_W'(BACK_LIMIT)), clk_i,
+              rst_ni)
+  `CYB_ASSERT(EventLaneInRange, event_q.valid |-> (event_q.lane < lane_t'(LANES)), clk_i, rst_ni)
+  `CYB_ASSERT(EventsInOrder, limit_issue_q[1] |-> !position_before(final_age, final_lane, last_age,
+                                                                   last_lane_q), clk_i, rst_ni)
+  `CYB_ASSERT(StartInHistory, decide_issue_q && !decide_corr_on_q |-> (decide_history_q != '0),
+              clk_i, rst_ni)
+
+  `CYB_COVER(CoverStepStart, decide_issue_q && !decide_corr_on_q && !decide_first_q && step.valid,
+             clk_i, rst_ni)
+  `CYB_COVER(CoverNoAgreement, decide_issue_q && !decide_corr_on_q && !has_zero, clk_i, rst_ni)
+  `CYB_COVER(
+      CoverLowerLimit,
+      locate_issue_q && !locate_first_q && !locate_corr_on_q && (locate_age_q > locate_limit_q),
+      clk_i, rst_ni)
+  `CYB_COVER(CoverPreviousLimit, limit_issue_q[1] && before_last, clk_i, rst_ni)
+
+endmodule
