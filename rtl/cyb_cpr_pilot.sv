@@ -56,7 +56,7 @@ module cyb_cpr_pilot
     sub_t sub;
   } step_mark_t;
 
-  // one pilot's interval: it begins after the previous pilot position
+  // interval of one pilot, which begins after the previous pilot position
   typedef struct packed {
     pilot_mark_t previous;
     pilot_mark_t pilot;
@@ -252,7 +252,7 @@ module cyb_cpr_pilot
     entry_interval_q <= new_interval;
   end
 
-  // vote, decision and history: the one-tick loop
+  // one-tick loop of votes, decisions and history
   quad_t                    c_ref_q;
   quad_t                    c_ref_d;
   logic                     lock_q;
