@@ -316,14 +316,15 @@ module cyb_cpr_pilot
   always_comb begin
     appended = history_q;
     vote_d   = vote_q;
-    if (entry_votes_q) begin
-      for (int i = 0; i < HISTORY; i++) begin
-        if (i < int'(entry_count_q)) begin
+    for (int shift = 1; shift <= PILOT_SLOTS; shift++) begin
+      if (entry_votes_q && (int'(entry_count_q) == shift)) begin
+        for (int i = 0; i < shift; i++) begin
           appended[i] = 1'b1;
           vote_d[i]   = new_vote[i];
-        end else begin
-          appended[i] = history_q[i-int'(entry_count_q)];
-          vote_d[i]   = vote_q[i-int'(entry_count_q)];
+        end
+        for (int j = 0; j + shift < HISTORY; j++) begin
+          appended[j+shift] = history_q[j];
+          vote_d[j+shift]   = vote_q[j];
         end
       end
     end
@@ -343,12 +344,13 @@ module cyb_cpr_pilot
     for (int j = 0; j < HISTORY; j++) begin
       record_d[j] = interval_next(record_q[j]);
     end
-    if (entry_votes_q) begin
-      for (int i = 0; i < HISTORY; i++) begin
-        if (i < int'(entry_count_q)) begin
+    for (int shift = 1; shift <= PILOT_SLOTS; shift++) begin
+      if (entry_votes_q && (int'(entry_count_q) == shift)) begin
+        for (int i = 0; i < shift; i++) begin
           record_d[i] = entry_interval_q[i];
-        end else begin
-          record_d[i] = interval_next(record_q[i-int'(entry_count_q)]);
+        end
+        for (int j = 0; j + shift < HISTORY; j++) begin
+          record_d[j+shift] = interval_next(record_q[j]);
         end
       end
     end
