@@ -135,12 +135,12 @@ lint-slang-tp%:
 lint-verilator-cyb_%:
 	@mkdir -p $(FLOW_DIR)/lint
 	@$(RUN_CHECK) --timeout $(LINT_TIMEOUT) lint $@ -- \
-	  $(VERILATOR_LINT) --top-module cyb_$* +incdir+$(RTL_DIR) $(PKG_FILES) \
+	  $(VERILATOR_LINT) --top-module cyb_$* +incdir+$(RTL_DIR) $(PKG_FILES) $(CPR_PKG_FILES) \
 	  $(RTL_DIR)/cyb_$*.sv -y $(RTL_DIR)
 
 lint-slang-cyb_%:
 	@$(RUN_CHECK) --timeout $(LINT_TIMEOUT) lint $@ -- \
-	  $(SLANG_LINT) --top cyb_$* -I $(RTL_DIR) $(PKG_FILES) \
+	  $(SLANG_LINT) --top cyb_$* -I $(RTL_DIR) $(PKG_FILES) $(CPR_PKG_FILES) \
 	  $(RTL_DIR)/cyb_$*.sv -y $(RTL_DIR) --libext .sv
 
 format:

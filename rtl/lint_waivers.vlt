@@ -17,3 +17,7 @@ lint_off -rule SYNCASYNCNET -file "*/cyb_sdfec.sv"
 lint_off -rule SYNCASYNCNET -file "*/cyb_select.sv" -match "*'rst_ni'*"
 lint_off -rule SYNCASYNCNET -file "*/cyb_bch_lane.sv" -match "*'rst_ni'*"
 lint_off -rule SYNCASYNCNET -file "*/cyb_lrp.sv" -match "*'rst_ni'*"
+
+// The carrier recovery units take rst_ni only as their asynchronous reset,
+// and the assertions' disable conditions sample it on the clock, as above.
+lint_off -rule SYNCASYNCNET -file "*/cyb_cpr_*.sv" -match "*'rst_ni'*"
