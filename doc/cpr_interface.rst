@@ -67,16 +67,19 @@ range -127 to 127.
 Time base and latency
 ---------------------
 
-A cycle with ``in_valid_i`` and ``ready_o`` both high is a taken cycle, and
-each taken cycle is a tick. Ticks are numbered from 0 after each datapath
-reset, and input cycle n is the symbols taken in tick n. Let c(n) be the
+A cycle with ``in_valid_i`` and ``ready_o`` both high is a taken cycle. A
+taken cycle c is a tick unless the datapath reset is active in cycle c + 1,
+in which case it is lost with everything else in flight. Ticks are numbered
+from 0 after each datapath reset, and input cycle n is the symbols taken in
+tick n. Let c(n) be the
 clock cycle of tick n. The whole pipeline advances by one step per tick and
 holds in every other cycle, so every result depends only on the sequence of
 taken cycles, never on the gaps between them. There is no backpressure.
 
 Input cycle n leaves in cycle c(n + LAT_TICKS) + 2, with LAT_TICKS = 34.
-``out_valid_o`` is high in cycle c(m) + 2 for every tick m >= LAT_TICKS and
-low in every other cycle, so at full rate the latency is
+``out_valid_o`` is high in cycle c(m) + 2 for every tick m >= LAT_TICKS
+whose cycle c(m) + 2 is outside the datapath reset, and low in every other
+cycle, so at full rate the latency is
 L_CPR = LAT_TICKS + 2 = 36 cycles in every setting and across commits.
 ``out_frame_start_o``, ``out_slip_o``, ``out_x_o`` and ``out_y_o`` are
 defined only in cycles with ``out_valid_o`` high, and the first two are low
@@ -194,13 +197,17 @@ doubt. For each input cycle, with fs its frame-start bit:
     confirmed. Any candidate (below) is dropped.
   * Expected, without fs: a missing frame start. It is counted, framing is
     in doubt, and the flywheel carries on from fc = 0.
-  * Not expected, with fs, and a candidate started exactly F cycles earlier
-    (F of the cycle that started it): the frame start is accepted, framing
-    moves here (fc = 0) and is confirmed, and the candidate is dropped.
+  * Not expected, with fs, and a candidate started exactly F' cycles
+    earlier: the frame start is accepted, framing moves here (fc = 0) and
+    is confirmed, and the candidate is dropped. F' is F of the active set
+    as it was in cycle c + 1 of the candidate's taken cycle c, the set that
+    the candidate would have taken had it been accepted. A framer that
+    changes F after a COMMIT of the new F is therefore followed within two
+    frames.
   * Not expected, with fs, otherwise: an unexpected frame start. It is
     counted, framing is in doubt, fc runs on, and this cycle becomes the
     candidate in place of any earlier one.
-  * Not expected, without fs: fc runs on. A candidate that has reached F
+  * Not expected, without fs: fc runs on. A candidate that has reached F'
     cycles without a frame start is dropped.
 
 Framing therefore moves after two consecutive frame starts agree on a new
@@ -309,15 +316,19 @@ declared on cycle n issues an event with c = c_ref after the declaration.
 With correction off no event is issued, and a loss of lock never issues one.
 
 When the settings of an accepted frame start at cycle f have CORR_EN = 1 and
-those of cycle f - 1 had CORR_EN = 0, the frame start issues an event at
-position 112f with c = c_ref after cycle f's declaration, if any. A slip or
-acquisition declared on cycle f is then counted as usual but issues no event
-of its own. For the first cycle after a datapath reset the previous settings
-are the reset settings.
+those of cycle f - 1 had CORR_EN = 0, the frame start issues a restart
+event at position 112f with c = c_ref as it stands before cycle f's
+declaration. A slip or acquisition declared on cycle f then issues its own
+event after the restart, by the rules above, so the restart is the previous
+event that limits it. For the first cycle after a datapath reset the
+previous settings are the reset settings.
 
 Events apply in the order they were issued, and by these rules no event lies
-before the previous one. At most two events of one polarization fall in one
-output cycle, and at most QUEUE_DEPTH wait at once.
+before the previous one. An output cycle of one polarization holds at most
+one restart, which lies at lane 0, and at most two other events, and at most
+QUEUE_DEPTH events wait at once. For example, with P = 28 and V = T = 1 a
+slip declared on cycle f can start at lane 57 of f after the restart at lane
+0, and a slip declared on f + 1 can start at lane 85 of f.
 
 Exit
 ----
@@ -334,7 +345,8 @@ output cycle n is the lock state after the detector's decision on input
 cycle n. Bypass changes only the output symbols. The estimator, the detector
 and the events run as they do without it.
 
-With correction on, c_out equals c_ref whenever no event is waiting.
+With correction on, c_out equals c_ref once the events of every decision
+have been applied.
 
 Settings
 --------
@@ -351,9 +363,10 @@ reset set. So every symbol of a frame sees one set at every depth, from the
 estimator's K to the exit's BYPASS, and a missing frame start keeps the set
 of the frame before.
 
-STATUS.PENDING is set by a COMMIT and cleared when an accepted frame start
-takes its snapshot. A COMMIT in cycle c + 1 is too late for that frame start,
-so PENDING stays set.
+STATUS.PENDING is set at the edge that ends a COMMIT's access phase and
+cleared at the edge that ends cycle c + 1 of an accepted frame start's taken
+cycle c. A COMMIT in cycle c + 1 is too late for that frame start, so
+PENDING stays set.
 
 Registers
 ---------
@@ -428,10 +441,11 @@ is lost when the datapath reset is active in any cycle from c(n) + 1 to e,
 or when the APB reset is active in cycle e. A read whose access phase is in
 a later cycle sees the count.
 
-STATUS.FRAMED, LOCK_X and LOCK_Y change at the same edges as the counts of
-the cycle that changed them. They read 0 from the cycle after a cycle in
-which the datapath reset is active, until an event sets them again, and in
-every cycle of the APB reset.
+STATUS.FRAMED (framing confirmed), LOCK_X and LOCK_Y are copies of the
+datapath's state taken at every edge, so they change at the same edges as
+the counts of the cycle that changed them. They read 0 in the cycle after a
+cycle in which the datapath reset is active, in every cycle of the APB
+reset and in the first cycle after it.
 
 Interrupt
 ~~~~~~~~~
@@ -513,8 +527,8 @@ counter LO read and an increment                            the read returns the
 IRQ_STATUS write of 1 and a new event of that cause         the cause stays set
 APB reset and a counted event                               the event is lost
 datapath reset and APB transfers                            independent
-a slip or acquisition on the cycle of a correction-on       one event, at the frame start
-frame start
+a slip or acquisition on the cycle of a correction-on       a restart at lane 0, then the declaration's
+frame start                                                 own event
 two events in one output cycle                              both apply, each from its own lane
 ==========================================================  ===============================================
 

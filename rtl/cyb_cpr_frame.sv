@@ -137,7 +137,8 @@ module cyb_cpr_frame
     end
     if (unexpected) begin
       candidate_d = 1'b1;
-      candidate_left_d = settings_q.f - 1'b1;
+      // F of the set that this frame start would have taken
+      candidate_left_d = active_i.f - 1'b1;
     end
     candidate_due_d = candidate_d && (candidate_left_d == '0);
   end

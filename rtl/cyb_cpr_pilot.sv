@@ -383,7 +383,8 @@ module cyb_cpr_pilot
   logic                 decide_first_q;
   quad_t                decide_k_q;
   logic                 decide_issue_q;
-  logic                 decide_corr_on_q;
+  logic                 decide_restart_q;
+  quad_t                decide_restart_value_q;
   count_t               decide_pilots_q;
   count_t               decide_mismatches_q;
   age_t                 decide_limit_q;
@@ -391,29 +392,32 @@ module cyb_cpr_pilot
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      decide_acq_q        <= 1'b0;
-      decide_slip_q       <= 1'b0;
-      decide_loss_q       <= 1'b0;
-      decide_first_q      <= 1'b0;
-      decide_k_q          <= '0;
-      decide_issue_q      <= 1'b0;
-      decide_corr_on_q    <= 1'b0;
-      decide_pilots_q     <= '0;
-      decide_mismatches_q <= '0;
-      decide_limit_q      <= '0;
-      decide_history_q    <= '0;
+      decide_acq_q           <= 1'b0;
+      decide_slip_q          <= 1'b0;
+      decide_loss_q          <= 1'b0;
+      decide_first_q         <= 1'b0;
+      decide_k_q             <= '0;
+      decide_issue_q         <= 1'b0;
+      decide_restart_q       <= 1'b0;
+      decide_restart_value_q <= '0;
+      decide_pilots_q        <= '0;
+      decide_mismatches_q    <= '0;
+      decide_limit_q         <= '0;
+      decide_history_q       <= '0;
     end else begin
-      decide_acq_q        <= acq;
-      decide_slip_q       <= slip;
-      decide_loss_q       <= loss;
-      decide_first_q      <= acq && !acquired_q;
-      decide_k_q          <= reached_k;
-      decide_issue_q      <= entry_corr_on_q || (entry_corr_en_q && (acq || slip));
-      decide_corr_on_q    <= entry_corr_on_q;
-      decide_pilots_q     <= entry_votes_q ? entry_count_q : '0;
-      decide_mismatches_q <= entry_votes_q ? mismatches : '0;
-      decide_limit_q      <= entry_limit_q;
-      decide_history_q    <= appended;
+      decide_acq_q           <= acq;
+      decide_slip_q          <= slip;
+      decide_loss_q          <= loss;
+      decide_first_q         <= acq && !acquired_q;
+      decide_k_q             <= reached_k;
+      decide_issue_q         <= entry_corr_en_q && (acq || slip);
+      // the restart takes c_ref from before this cycle's declaration
+      decide_restart_q       <= entry_corr_on_q;
+      decide_restart_value_q <= c_ref_q;
+      decide_pilots_q        <= entry_votes_q ? entry_count_q : '0;
+      decide_mismatches_q    <= entry_votes_q ? mismatches : '0;
+      decide_limit_q         <= entry_limit_q;
+      decide_history_q       <= appended;
     end
   end
 
@@ -467,7 +471,8 @@ module cyb_cpr_pilot
   `CYB_COVER(CoverRelock, decide_acq_q && !decide_first_q, clk_i, rst_ni)
   `CYB_COVER(CoverSlip, decide_slip_q, clk_i, rst_ni)
   `CYB_COVER(CoverLoss, decide_loss_q, clk_i, rst_ni)
-  `CYB_COVER(CoverCorrectionOn, decide_corr_on_q, clk_i, rst_ni)
+  `CYB_COVER(CoverCorrectionOn, decide_restart_q, clk_i, rst_ni)
+  `CYB_COVER(CoverRestartWithEvent, decide_restart_q && decide_issue_q, clk_i, rst_ni)
   `CYB_COVER(CoverFullHistory, &history_q, clk_i, rst_ni)
 
   // event start from the history before the clear
@@ -520,7 +525,8 @@ module cyb_cpr_pilot
 
   // locate register, depth DECIDE_DEPTH
   logic  locate_issue_q;
-  logic  locate_corr_on_q;
+  logic  locate_restart_q;
+  quad_t locate_restart_value_q;
   logic  locate_first_q;
   quad_t locate_value_q;
   age_t  locate_limit_q;
@@ -529,26 +535,30 @@ module cyb_cpr_pilot
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      locate_issue_q   <= 1'b0;
-      locate_corr_on_q <= 1'b0;
-      locate_first_q   <= 1'b0;
-      locate_value_q   <= '0;
-      locate_limit_q   <= '0;
-      locate_age_q     <= '0;
-      locate_lane_q    <= '0;
+      locate_issue_q         <= 1'b0;
+      locate_restart_q       <= 1'b0;
+      locate_restart_value_q <= '0;
+      locate_first_q         <= 1'b0;
+      locate_value_q         <= '0;
+      locate_limit_q         <= '0;
+      locate_age_q           <= '0;
+      locate_lane_q          <= '0;
     end else begin
-      locate_issue_q   <= decide_issue_q;
-      locate_corr_on_q <= decide_corr_on_q;
-      locate_first_q   <= decide_first_q;
-      locate_value_q   <= c_ref_q;
-      locate_limit_q   <= decide_limit_q;
-      locate_age_q     <= start_age;
-      locate_lane_q    <= start_lane;
+      locate_issue_q         <= decide_issue_q;
+      locate_restart_q       <= decide_restart_q;
+      locate_restart_value_q <= decide_restart_value_q;
+      locate_first_q         <= decide_first_q;
+      locate_value_q         <= c_ref_q;
+      locate_limit_q         <= decide_limit_q;
+      locate_age_q           <= start_age;
+      locate_lane_q          <= start_lane;
     end
   end
 
   // lower limit, two registers to depth EVENT_DEPTH - 1
   logic  [1:0] limit_issue_q;
+  logic  [1:0] limit_restart_q;
+  quad_t [1:0] limit_restart_value_q;
   quad_t [1:0] limit_value_q;
   age_t  [1:0] limit_age_q;
   lane_t [1:0] limit_lane_q;
@@ -558,10 +568,7 @@ module cyb_cpr_pilot
   always_comb begin
     limited_age  = locate_age_q;
     limited_lane = locate_lane_q;
-    if (locate_corr_on_q) begin
-      limited_age  = '0;
-      limited_lane = '0;
-    end else if (locate_first_q || (locate_age_q > locate_limit_q)) begin
+    if (locate_first_q || (locate_age_q > locate_limit_q)) begin
       limited_age  = locate_limit_q;
       limited_lane = '0;
     end
@@ -570,14 +577,18 @@ module cyb_cpr_pilot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       limit_issue_q <= '0;
+      limit_restart_q <= '0;
+      limit_restart_value_q <= '0;
       limit_value_q <= '0;
-      limit_age_q   <= '0;
-      limit_lane_q  <= '0;
+      limit_age_q <= '0;
+      limit_lane_q <= '0;
     end else begin
       limit_issue_q <= {limit_issue_q[0], locate_issue_q};
+      limit_restart_q <= {limit_restart_q[0], locate_restart_q};
+      limit_restart_value_q <= {limit_restart_value_q[0], locate_restart_value_q};
       limit_value_q <= {limit_value_q[0], locate_value_q};
-      limit_age_q   <= {limit_age_q[0], limited_age};
-      limit_lane_q  <= {limit_lane_q[0], limited_lane};
+      limit_age_q <= {limit_age_q[0], limited_age};
+      limit_lane_q <= {limit_lane_q[0], limited_lane};
     end
   end
 
@@ -586,17 +597,25 @@ module cyb_cpr_pilot
   age_t       last_age_q;
   lane_t      last_lane_q;
   age_t       last_age;
+  logic       previous_valid;
+  age_t       previous_age;
+  lane_t      previous_lane;
   logic       before_last;
   age_t       final_age;
   lane_t      final_lane;
   cpr_event_t event_q;
 
+  // A restart at lane 0 of the deciding cycle is the previous event of the
+  // declaration issued with it.
   assign last_age = age_next(last_age_q);
-  assign before_last = last_valid_q && position_before(
-      limit_age_q[1], limit_lane_q[1], last_age, last_lane_q
+  assign previous_valid = last_valid_q || limit_restart_q[1];
+  assign previous_age = limit_restart_q[1] ? '0 : last_age;
+  assign previous_lane = limit_restart_q[1] ? '0 : last_lane_q;
+  assign before_last = previous_valid && position_before(
+      limit_age_q[1], limit_lane_q[1], previous_age, previous_lane
   );
-  assign final_age = before_last ? last_age : limit_age_q[1];
-  assign final_lane = before_last ? last_lane_q : limit_lane_q[1];
+  assign final_age = before_last ? previous_age : limit_age_q[1];
+  assign final_lane = before_last ? previous_lane : limit_lane_q[1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -605,14 +624,16 @@ module cyb_cpr_pilot
       last_lane_q  <= '0;
       event_q      <= '0;
     end else begin
-      last_valid_q <= last_valid_q || limit_issue_q[1];
-      last_age_q <= limit_issue_q[1] ? final_age : last_age;
-      last_lane_q <= limit_issue_q[1] ? final_lane : last_lane_q;
+      last_valid_q <= previous_valid || limit_issue_q[1];
+      last_age_q <= limit_issue_q[1] ? final_age : previous_age;
+      last_lane_q <= limit_issue_q[1] ? final_lane : previous_lane;
       event_q <= '{
           valid: limit_issue_q[1],
           back: limit_issue_q[1] ? final_age : '0,
           lane: limit_issue_q[1] ? final_lane : '0,
-          value: limit_issue_q[1] ? limit_value_q[1] : '0
+          value: limit_issue_q[1] ? limit_value_q[1] : '0,
+          restart: limit_restart_q[1],
+          restart_value: limit_restart_q[1] ? limit_restart_value_q[1] : '0
       };
     end
   end
@@ -622,18 +643,14 @@ module cyb_cpr_pilot
   `CYB_ASSERT(EventBackInRange, event_q.valid |-> (event_q.back <= BACK_W'(BACK_LIMIT)), clk_i,
               rst_ni)
   `CYB_ASSERT(EventLaneInRange, event_q.valid |-> (event_q.lane < lane_t'(LANES)), clk_i, rst_ni)
-  `CYB_ASSERT(EventsInOrder, limit_issue_q[1] |-> !position_before(final_age, final_lane, last_age,
-                                                                   last_lane_q), clk_i, rst_ni)
-  `CYB_ASSERT(StartInHistory, decide_issue_q && !decide_corr_on_q |-> (decide_history_q != '0),
-              clk_i, rst_ni)
+  `CYB_ASSERT(EventsInOrder, limit_issue_q[1] && previous_valid |-> !position_before(
+                             final_age, final_lane, previous_age, previous_lane), clk_i, rst_ni)
+  `CYB_ASSERT(StartInHistory, decide_issue_q |-> (decide_history_q != '0), clk_i, rst_ni)
 
-  `CYB_COVER(CoverStepStart, decide_issue_q && !decide_corr_on_q && !decide_first_q && step.valid,
+  `CYB_COVER(CoverStepStart, decide_issue_q && !decide_first_q && step.valid, clk_i, rst_ni)
+  `CYB_COVER(CoverNoAgreement, decide_issue_q && !has_zero, clk_i, rst_ni)
+  `CYB_COVER(CoverLowerLimit, locate_issue_q && !locate_first_q && (locate_age_q > locate_limit_q),
              clk_i, rst_ni)
-  `CYB_COVER(CoverNoAgreement, decide_issue_q && !decide_corr_on_q && !has_zero, clk_i, rst_ni)
-  `CYB_COVER(
-      CoverLowerLimit,
-      locate_issue_q && !locate_first_q && !locate_corr_on_q && (locate_age_q > locate_limit_q),
-      clk_i, rst_ni)
   `CYB_COVER(CoverPreviousLimit, limit_issue_q[1] && before_last, clk_i, rst_ni)
 
 endmodule

@@ -169,13 +169,18 @@ package cyb_cpr_pkg;
     logic framed;
   } frame_report_t;
 
-  // an event of one polarization: the new correction from lane `lane` of
-  // the cycle `back` cycles before the cycle whose decision issued it
+  // Events of one polarization issued by the decision on one cycle. A slip
+  // or acquisition applies the new correction from lane `lane` of the cycle
+  // `back` cycles before the deciding cycle. A restart (correction turned on
+  // at a frame start) applies restart_value from lane 0 of the deciding cycle
+  // itself, ahead of the other event.
   typedef struct packed {
     logic              valid;
     logic [BACK_W-1:0] back;
     lane_t             lane;
     quad_t             value;
+    logic              restart;
+    quad_t             restart_value;
   } cpr_event_t;
 
   // detector decisions of one cycle and polarization, for the counters
@@ -306,7 +311,7 @@ package cyb_cpr_pkg;
     logic signed [ERR_MAG_W:0] error_q;
     error_i  = decision_error(v.i);
     error_q  = decision_error(v.q);
-    distance = DIST_W'(error_i * error_i) + DIST_W'(error_q * error_q);
+    distance = DIST_W'(int'(error_i) * int'(error_i) + int'(error_q) * int'(error_q));
   endfunction
 
   // saturation of a rotated component to the symmetric sample range
