@@ -243,14 +243,14 @@ package cyb_cpr_pkg;
   // rotation constants, round(256 cos phi_b) and round(256 sin phi_b)
   function automatic logic signed [ROT_CONST_W-1:0] rot_cos(phase_t b);
     unique case (b)
-      4'd0, 4'd15: rot_cos = 10'sd181;
-      4'd1, 4'd14: rot_cos = 10'sd198;
-      4'd2, 4'd13: rot_cos = 10'sd213;
-      4'd3, 4'd12: rot_cos = 10'sd226;
-      4'd4, 4'd11: rot_cos = 10'sd237;
-      4'd5, 4'd10: rot_cos = 10'sd245;
-      4'd6, 4'd9: rot_cos = 10'sd251;
-      4'd7: rot_cos = 10'sd255;
+      4'd0: rot_cos = 10'sd181;
+      4'd1, 4'd15: rot_cos = 10'sd198;
+      4'd2, 4'd14: rot_cos = 10'sd213;
+      4'd3, 4'd13: rot_cos = 10'sd226;
+      4'd4, 4'd12: rot_cos = 10'sd237;
+      4'd5, 4'd11: rot_cos = 10'sd245;
+      4'd6, 4'd10: rot_cos = 10'sd251;
+      4'd7, 4'd9: rot_cos = 10'sd255;
       default: rot_cos = 10'sd256;
     endcase
   endfunction
