@@ -1,0 +1,142 @@
+// Delay line and slip correction at the exit of one polarization
+//
+// The derotated symbols wait in a register line from depth 10 to the exit
+// stage at depth 34, long enough for the pilot detector to find a slip and
+// place its start. Each event enters the queue stamped with the tick at which
+// its cycle sits in the exit stage, and there up to two events split the
+// cycle's lanes between the running correction c_out and their new values.
+// Every lane is turned by its own correction into the output register at
+// depth 35, unless the cycle was bypassed.
+
+`include "cyb_assert.svh"
+
+module cyb_cpr_delay
+  import cyb_cpr_pkg::*;
+(
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  sym_lanes_t stream_i,
+    input  logic       bypass_i,
+    input  logic       frame_start_i,
+    input  cpr_event_t event_i,
+    input  logic       lock_i,
+    output sym_lanes_t out_o,
+    output logic       frame_start_o,
+    output logic       slip_o,
+    output logic       lock_o
+);
+
+  localparam int unsigned ExitDepth = OUT_DEPTH - 1;
+  localparam int unsigned LineStart = ROT_DEPTH + 1;
+  localparam int unsigned ExitEvents = 2;
+
+  // delay line, depths 11 to 34
+  sym_lanes_t [ExitDepth:LineStart] line_q;
+
+  always_ff @(posedge clk_i) begin
+    line_q[LineStart] <= stream_i;
+    for (int unsigned depth = LineStart + 1; depth <= ExitDepth; depth++) begin
+      line_q[depth] <= line_q[depth-1];
+    end
+  end
+
+  // cycle flags, carried with the line
+  logic [     ExitDepth:LineStart] bypass_q;
+  logic [     OUT_DEPTH:LineStart] frame_start_q;
+  logic [OUT_DEPTH:DECIDE_DEPTH+1] lock_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bypass_q      <= '0;
+      frame_start_q <= '0;
+      lock_q        <= '0;
+    end else begin
+      bypass_q      <= {bypass_q[ExitDepth-1:LineStart], bypass_i};
+      frame_start_q <= {frame_start_q[OUT_DEPTH-1:LineStart], frame_start_i};
+      lock_q        <= {lock_q[OUT_DEPTH-1:DECIDE_DEPTH+1], lock_i};
+    end
+  end
+
+  // event queue
+  logic  [ExitEvents-1:0] event_due;
+  lane_t [ExitEvents-1:0] event_lane;
+  quad_t [ExitEvents-1:0] event_value;
+
+  cyb_cpr_queue #(
+      .DEPTH(QUEUE_DEPTH),
+      .LEAD (ExitDepth - EVENT_DEPTH),
+      .HEADS(ExitEvents)
+  ) u_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .event_i(event_i),
+      .due_o  (event_due),
+      .lane_o (event_lane),
+      .value_o(event_value)
+  );
+
+  // Correction of each lane. The queue keeps its events in order, so the
+  // second event due in a cycle never starts before the first and wins from
+  // its own lane on.
+  quad_t             correction_q;
+  quad_t [LANES-1:0] lane_correction;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      lane_correction[lane] = correction_q;
+      for (int unsigned head = 0; head < ExitEvents; head++) begin
+        if (event_due[head] && lane_t'(lane) >= event_lane[head]) begin
+          lane_correction[lane] = event_value[head];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      correction_q <= '0;
+    end else begin
+      correction_q <= lane_correction[LANES-1];
+    end
+  end
+
+  // exit, depth 35
+  sym_lanes_t out_q;
+  logic       slip_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (bypass_q[ExitDepth]) begin
+        out_q[lane] <= line_q[ExitDepth][lane];
+      end else begin
+        out_q[lane] <= rotate_quarter(line_q[ExitDepth][lane], lane_correction[lane]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slip_q <= 1'b0;
+    end else begin
+      slip_q <= event_due[0];
+    end
+  end
+
+  assign out_o         = out_q;
+  assign frame_start_o = frame_start_q[OUT_DEPTH];
+  assign slip_o        = slip_q;
+  assign lock_o        = lock_q[OUT_DEPTH];
+
+  // Assertions
+
+  `CYB_ASSERT(SecondEventAfterFirst,
+              event_due[1] |-> event_due[0] && event_lane[1] >= event_lane[0], clk_i, rst_ni)
+  `CYB_ASSERT(EventLanesInRange, event_due[0] |-> event_lane[0] < lane_t'(LANES), clk_i, rst_ni)
+  `CYB_ASSERT(CorrectionHeldWithoutEvent, !event_due[0] |=> $stable(correction_q), clk_i, rst_ni)
+  `CYB_ASSERT(SlipWithEvent, slip_o |-> $past(event_due[0]), clk_i, rst_ni)
+
+  `CYB_COVER(CoverBypassedSlip, event_due[0] && bypass_q[ExitDepth], clk_i, rst_ni)
+  `CYB_COVER(CoverTwoEventsOneCycle, event_due[1], clk_i, rst_ni)
+  `CYB_COVER(CoverLastLaneEvent, event_due[0] && event_lane[0] == lane_t'(LANES - 1), clk_i, rst_ni)
+
+endmodule
