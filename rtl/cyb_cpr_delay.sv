@@ -57,7 +57,9 @@ module cyb_cpr_delay
     end
   end
 
-  // event queue
+  // Event queue. An event comes with the cycle at depth 16 and reaches back
+  // 16 cycles at most, to depth 32, so it enters the queue at least one tick
+  // before its cycle stands in the exit stage.
   logic  [ExitEvents-1:0] event_due;
   lane_t [ExitEvents-1:0] event_lane;
   quad_t [ExitEvents-1:0] event_value;
