@@ -77,15 +77,40 @@ module cyb_cpr_delay
       .value_o(event_value)
   );
 
-  // Correction of each lane. The queue keeps its events in order, so the
-  // second event due in a cycle never starts before the first and wins from
-  // its own lane on.
+  // A restart lies at lane 0 of the deciding cycle itself, which stands at
+  // depth 16 beside its event, so it rides down the line with that cycle
+  // instead of taking a place in the queue.
+  typedef struct packed {
+    logic  valid;
+    quad_t value;
+  } restart_t;
+
+  restart_t [ExitDepth:EVENT_DEPTH+1] restart_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_q <= '0;
+    end else begin
+      restart_q <= {
+        restart_q[ExitDepth-1:EVENT_DEPTH+1],
+        restart_t'{valid: event_i.restart, value: event_i.restart_value}
+      };
+    end
+  end
+
+  // Correction of each lane. Every queued event due in a cycle was issued
+  // after its restart, and the queue keeps its events in order, so the
+  // second event due never starts before the first and wins from its own
+  // lane on.
   quad_t             correction_q;
+  quad_t             entering;
   quad_t [LANES-1:0] lane_correction;
+
+  assign entering = restart_q[ExitDepth].valid ? restart_q[ExitDepth].value : correction_q;
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      lane_correction[lane] = correction_q;
+      lane_correction[lane] = entering;
       for (int unsigned head = 0; head < ExitEvents; head++) begin
         if (event_due[head] && lane_t'(lane) >= event_lane[head]) begin
           lane_correction[lane] = event_value[head];
@@ -120,7 +145,7 @@ module cyb_cpr_delay
     if (!rst_ni) begin
       slip_q <= 1'b0;
     end else begin
-      slip_q <= event_due[0];
+      slip_q <= event_due[0] || restart_q[ExitDepth].valid;
     end
   end
 
@@ -134,11 +159,14 @@ module cyb_cpr_delay
   `CYB_ASSERT(SecondEventAfterFirst,
               event_due[1] |-> event_due[0] && event_lane[1] >= event_lane[0], clk_i, rst_ni)
   `CYB_ASSERT(EventLanesInRange, event_due[0] |-> event_lane[0] < lane_t'(LANES), clk_i, rst_ni)
-  `CYB_ASSERT(CorrectionHeldWithoutEvent, !event_due[0] |=> $stable(correction_q), clk_i, rst_ni)
-  `CYB_ASSERT(SlipWithEvent, slip_o |-> $past(event_due[0]), clk_i, rst_ni)
+  `CYB_ASSERT(CorrectionHeldWithoutEvent, !event_due[0] && !restart_q[ExitDepth].valid |=> $stable
+                                          (correction_q), clk_i, rst_ni)
+  `CYB_ASSERT(SlipWithEvent, slip_o |-> $past(event_due[0] || restart_q[ExitDepth].valid), clk_i,
+              rst_ni)
 
   `CYB_COVER(CoverBypassedSlip, event_due[0] && bypass_q[ExitDepth], clk_i, rst_ni)
   `CYB_COVER(CoverTwoEventsOneCycle, event_due[1], clk_i, rst_ni)
+  `CYB_COVER(CoverRestartWithEvents, restart_q[ExitDepth].valid && event_due[1], clk_i, rst_ni)
   `CYB_COVER(CoverLastLaneEvent, event_due[0] && event_lane[0] == lane_t'(LANES - 1), clk_i, rst_ni)
 
 endmodule

@@ -79,9 +79,13 @@ module cyb_cpr_queue
     end
   end
 
-  assign kept       = count_q - pops;
-  assign push       = event_i.valid && (kept < count_t'(DEPTH));
-  assign push_stamp = now_q + stamp_t'(LEAD) - stamp_t'(event_i.back);
+  // Restarts ride down the delay line with their own cycle.
+  logic unused_restart;
+  assign unused_restart = ^{event_i.restart, event_i.restart_value};
+
+  assign kept           = count_q - pops;
+  assign push           = event_i.valid && (kept < count_t'(DEPTH));
+  assign push_stamp     = now_q + stamp_t'(LEAD) - stamp_t'(event_i.back);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
