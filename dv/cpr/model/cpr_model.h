@@ -80,6 +80,13 @@ class Model {
     std::array<int, kPols> queue{};      // events waiting
     int framing = 0;                     // 0 none, 1 confirmed, 2 in doubt
     uint16_t epoch = 0;                  // active epoch
+
+    // the output during the cycle that the next outputs() call gives
+    uint64_t out_cycle = 0;              // its input cycle
+    // applied phase per lane in units of pi/32, b + 16 (q + c) mod 64, so
+    // the symbol was derotated by (out_phase - 8) pi/32
+    std::array<std::array<uint8_t, kLanes>, kPols> out_phase{};
+    std::array<uint64_t, kPols> events{};  // issued since the datapath reset
   };
   Probe probe() const;
 
