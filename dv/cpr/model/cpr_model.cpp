@@ -1,12 +1,4 @@
 // Cycle-stepped model of cyb_cpr, from the interface specification
-//
-// The model runs the datapath of input cycle n in the tick that takes it
-// (entry, framing and metrics) and in the next tick (estimate, derotation,
-// pilot detector and events), which is as early as the window's look-ahead
-// allows. Everything seen at the pins is then delayed to its specified
-// cycle: the output of cycle m - LAT_TICKS and the counts of tick m go
-// through two stages and appear at c(m) + 2, and the detector's reports are
-// held back by DET_TICKS in a ring of past cycles.
 
 #include <cstdio>
 #include <cstdlib>
@@ -330,8 +322,9 @@ void Model::State::frame_entry(CycleRec& rec, bool frame_start, const Settings& 
   }
 }
 
-// estimate, unwrapping, derotation and detection of input cycle n, run in
-// tick n + 1 when the window's look-ahead is in
+// Estimate, unwrapping, derotation and detection of input cycle n run in
+// tick n + 1, when the window's look-ahead is in. The pins see the results
+// only at their specified cycles, through the output and report stages.
 void Model::State::decide(uint64_t n) {
   CycleRec& rec = ring[n % kRing];
   const CycleRec& before = ring[(n + kRing - 1) % kRing];
