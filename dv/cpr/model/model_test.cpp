@@ -977,6 +977,95 @@ void test_event_storm() {
   check(most > 10, "the queue fills");
 }
 
+// Random gaps, frame starts, commits, register writes, jumps and both
+// resets. The model's own consistency checks must hold throughout, and
+// ready, pready and out_valid must keep their timing rules.
+void test_random_traffic() {
+  static const int kLevels[4] = {-48, -16, 16, 48};
+  static const uint32_t kWritable[] = {kEst, kFrame, kSeedX, kSeedY, kCtrl, kCommit,
+                                       kIrqStatus, kIrqEnable, kCntClear, kEpoch};
+  Bench bench;
+  bench.reset();
+  uint64_t lcg = 2024;
+  auto next = [&lcg](int range) {
+    lcg = lcg * 6364136223846793005ull + 1442695040888963407ull;
+    return static_cast<int>((lcg >> 33) % static_cast<uint64_t>(range));
+  };
+
+  std::vector<bool> rst_low;
+  std::vector<bool> prst_low;
+  std::vector<uint64_t> ticks;  // clock cycles of the ticks since the datapath reset
+  uint64_t reset_end = 0;       // last cycle with the datapath reset active, plus one
+  double phase = 0.3;
+  int frame_count = 0;
+  int frame = 12;
+  int apb_phase = 0;
+  int timing_errors = 0;
+  int outputs = 0;
+
+  for (int cycle = 0; cycle < 60000; ++cycle) {
+    PinsIn& in = bench.in;
+    in.rst_n = next(3000) != 0;
+    in.preset_n = next(4000) != 0;
+    in.in_valid = next(10) < 8;
+    in.in_frame_start = false;
+    if (in.in_valid) {
+      if (++frame_count >= frame) frame_count = 0;
+      in.in_frame_start = frame_count == 0 ? next(20) != 0 : next(200) == 0;
+      if (next(400) == 0) phase += M_PI / 2 * (1 + next(3));
+      phase += 0.002;
+      for (auto& pol : in.in_sym)
+        for (Sym& sym : pol)
+          sym = rotate(Sym{static_cast<int8_t>(kLevels[next(4)]), static_cast<int8_t>(kLevels[next(4)])},
+                       phase + 0.05 * (next(21) - 10) / 10.0);
+    }
+
+    // one transfer every few cycles, setup then access
+    if (apb_phase == 0 && next(8) == 0) {
+      in.psel = true;
+      in.penable = false;
+      in.pwrite = next(3) != 0;
+      in.paddr = next(6) == 0 ? static_cast<uint32_t>(4 * next(0x60)) : kWritable[next(10)];
+      in.pwdata = static_cast<uint32_t>(next(1 << 16));
+      if (in.paddr == kEst) in.pwdata = static_cast<uint32_t>(next(4) | next(4) << 4 | (1 + next(8)) << 8 | next(9) << 12);
+      if (in.paddr == kFrame) in.pwdata = static_cast<uint32_t>(4 + next(20));
+      in.pstrb = static_cast<uint8_t>(next(16));
+      apb_phase = 1;
+    } else if (apb_phase == 1) {
+      in.penable = true;
+      apb_phase = 2;
+    } else {
+      in.psel = false;
+      in.penable = false;
+      apb_phase = 0;
+    }
+
+    // both resets were released two cycles before the loop
+    const bool dp_reset = cycle >= 2 && rst_low[cycle - 2];
+    const bool apb_reset = cycle >= 2 && prst_low[cycle - 2];
+    if (apb_reset) apb_phase = 0;
+    bench.step();
+    const PinsOut& out = bench.out;
+    rst_low.push_back(!in.rst_n);
+    prst_low.push_back(!in.preset_n);
+
+    if (out.ready == dp_reset || out.pready == apb_reset) ++timing_errors;
+    if (dp_reset) {
+      ticks.clear();
+      reset_end = cycle + 1;
+    }
+    bool want_valid = false;
+    for (size_t m = kLatTicks; m < ticks.size(); ++m)
+      if (ticks[m] + 2 == static_cast<uint64_t>(cycle) && ticks[m] + 1 >= reset_end) want_valid = true;
+    if (out.out_valid != want_valid) ++timing_errors;
+    outputs += out.out_valid;
+    if (!dp_reset && in.in_valid) ticks.push_back(cycle);
+  }
+  std::printf("random traffic: %d outputs\n", outputs);
+  check_eq(timing_errors, 0, "random traffic: ready, pready and out_valid timing");
+  check(outputs > 10000, "random traffic: outputs flowed");
+}
+
 }  // namespace
 
 int main() {
@@ -998,6 +1087,7 @@ int main() {
   test_correction_on();
   test_previous_event_limit();
   test_event_storm();
+  test_random_traffic();
   std::printf("%d failed checks\n", failures);
   return failures == 0 ? 0 : 1;
 }
