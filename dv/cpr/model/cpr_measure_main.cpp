@@ -120,6 +120,32 @@ int main(int argc, char** argv) {
   }
   in.rst_n = true;
   in.preset_n = true;
+  auto write = [&](uint32_t addr, uint32_t value) {
+    in.psel = true;
+    in.pwrite = true;
+    in.paddr = addr;
+    in.pwdata = value;
+    for (int phase = 0; phase < 2; ++phase) {
+      in.penable = phase == 1;
+      if (model.outputs(in).pslverr) die("register write refused at " + std::to_string(addr));
+      model.step(in);
+    }
+    in.psel = false;
+    in.penable = false;
+    in.pwrite = false;
+  };
+
+  // the channel's pilots and frames, with K = 2, V = 4 and T = 3
+  for (int n = 0; n < 2; ++n) {
+    model.outputs(in);
+    model.step(in);
+  }
+  const uint32_t psel = static_cast<uint32_t>(header_value(header, "psel"));
+  write(0x010, 0x3402 | psel << 4);
+  write(0x014, static_cast<uint32_t>(header_value(header, "frame")));
+  write(0x018, static_cast<uint32_t>(header_value(header, "seed_x")));
+  write(0x01C, static_cast<uint32_t>(header_value(header, "seed_y")));
+  write(0x024, 1);
 
   static Held ring[kRingCycles];
   int64_t fed = 0;
