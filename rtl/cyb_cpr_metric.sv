@@ -1,0 +1,110 @@
+// Blind phase search metric of one sub-block
+//
+// We register the 16 symbols, then rotate each by every test phase, decide
+// both components and add the squared errors of each symbol group. The next
+// tick adds the groups into M(b) for the 16 phases. The phases are generate
+// constants, so synthesis builds constant multipliers for the rotations.
+
+`include "cyb_assert.svh"
+
+module cyb_cpr_metric
+  import cyb_cpr_pkg::*;
+(
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  sym_sub_t    sym_i,
+    output metric_sub_t sum_o
+);
+
+  // With --hierarchical, the simulator builds the 14 sub-blocks of the top
+  // from one model.
+  /* verilator hier_block */
+
+  // Two groups of eight symbols keep the rotation, the decision and the
+  // first adder tree within one tick, and cost fewer flops than the errors.
+  localparam int unsigned GROUPS = 2;
+  localparam int unsigned GROUP_SIZE = SUB / GROUPS;
+  localparam int unsigned GROUP_W = DIST_W + $clog2(GROUP_SIZE);
+  localparam int unsigned DIST_MAX = 2 * ERR_MAX * ERR_MAX;
+  localparam int unsigned GROUP_MAX = GROUP_SIZE * DIST_MAX;
+  localparam int unsigned METRIC_MAX = SUB * DIST_MAX;
+
+  typedef logic [GROUP_W-1:0] group_sum_t;
+  typedef group_sum_t [GROUPS-1:0] group_sums_t;
+
+  sym_sub_t                 sym_q;
+  group_sums_t [PHASES-1:0] group_d;
+  group_sums_t [PHASES-1:0] group_q;
+  metric_sub_t              sum_d;
+  metric_sub_t              sum_q;
+
+  // Depth 1: symbols
+  always_ff @(posedge clk_i) begin
+    sym_q <= sym_i;
+  end
+
+  // Depth 2: distances of each group
+  for (genvar b = 0; b < PHASES; b++) begin : g_phase
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      always_comb begin
+        group_d[b][g] = '0;
+        for (int unsigned s = 0; s < GROUP_SIZE; s++) begin
+          group_d[b][g] += GROUP_W'(distance(rotate_fine(sym_q[g*GROUP_SIZE+s], phase_t'(b))));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    group_q <= group_d;
+  end
+
+  // Depth 3: sums
+  always_comb begin
+    for (int unsigned b = 0; b < PHASES; b++) begin
+      sum_d[b] = '0;
+      for (int unsigned g = 0; g < GROUPS; g++) begin
+        sum_d[b] += METRIC_W'(group_q[b][g]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sum_q <= sum_d;
+  end
+
+  assign sum_o = sum_q;
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  // The block has no reset, so a sum is checked only when the symbols it
+  // came from were known. Its registers hold X from power-up until then.
+  logic group_in_range;
+  logic sum_in_range;
+  logic sum_zero;
+  logic sum_full;
+
+  always_comb begin
+    group_in_range = 1'b1;
+    sum_in_range = 1'b1;
+    sum_zero = 1'b0;
+    sum_full = 1'b0;
+    for (int unsigned b = 0; b < PHASES; b++) begin
+      for (int unsigned g = 0; g < GROUPS; g++) begin
+        group_in_range &= 32'(group_q[b][g]) <= GROUP_MAX;
+      end
+      sum_in_range &= 32'(sum_q[b]) <= METRIC_MAX;
+      sum_zero |= sum_q[b] == '0;
+      sum_full |= 32'(sum_q[b]) == METRIC_MAX;
+    end
+  end
+`endif
+
+  `CYB_ASSERT(GroupInRange, !$isunknown($past(sym_i, 2)) |-> group_in_range, clk_i, rst_ni)
+  `CYB_ASSERT(SumInRange, !$isunknown($past(sym_i, 3)) |-> sum_in_range, clk_i, rst_ni)
+  `CYB_ASSERT(SumKnown, !$isunknown($past(sym_i, 3)) |-> !$isunknown(sum_q), clk_i, rst_ni)
+  `CYB_COVER(SumZero, sum_zero, clk_i, rst_ni)
+  `CYB_COVER(SumFull, sum_full, clk_i, rst_ni)
+
+endmodule
