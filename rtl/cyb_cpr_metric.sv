@@ -29,6 +29,10 @@ module cyb_cpr_metric
   localparam int unsigned GROUP_MAX = GROUP_SIZE * DIST_MAX;
   localparam int unsigned METRIC_MAX = SUB * DIST_MAX;
 
+  // decision bits: the levels repeat every 2A inside -4A to 4A
+  localparam int unsigned LEVEL_BIT = $clog2(AMP);
+  localparam int unsigned INSIDE_BIT = $clog2(4 * AMP);
+
   typedef logic [GROUP_W-1:0] group_sum_t;
   typedef group_sum_t [GROUPS-1:0] group_sums_t;
 
@@ -37,6 +41,38 @@ module cyb_cpr_metric
   group_sums_t [PHASES-1:0] group_q;
   metric_sub_t              sum_d;
   metric_sub_t              sum_q;
+
+  // Inside -4A to 4A the decision error is the value modulo 2A less A, so
+  // we read its magnitude from the low bits. The compares of the package's
+  // decision_error cost too much time in this tick. Outside, and at -A, the
+  // error saturates.
+  function automatic logic [ERR_MAG_W-1:0] error_magnitude(logic signed [ROT_W-1:0] v);
+    logic [ERR_MAG_W-1:0] low;
+
+    low = v[LEVEL_BIT-1:0];
+    if (v[ROT_W-1:INSIDE_BIT] != '0 && v[ROT_W-1:INSIDE_BIT] != '1) begin
+      error_magnitude = ERR_MAG_W'(ERR_MAX);
+    end else if (v[LEVEL_BIT]) begin
+      error_magnitude = low;
+    end else if (low == '0) begin
+      error_magnitude = ERR_MAG_W'(ERR_MAX);
+    end else begin
+      error_magnitude = -low;
+    end
+  endfunction
+
+  function automatic dist_t sym_distance(rot_t v);
+    logic [ERR_MAG_W-1:0] magnitude_i;
+    logic [ERR_MAG_W-1:0] magnitude_q;
+
+    magnitude_i  = error_magnitude(v.i);
+    magnitude_q  = error_magnitude(v.q);
+    sym_distance = DIST_W'(magnitude_i * magnitude_i) + DIST_W'(magnitude_q * magnitude_q);
+  endfunction
+
+  if (ERR_MAX != AMP - 1 || ERR_MAG_W != LEVEL_BIT) begin : g_decision_check
+    $error("cyb_cpr_metric: the error magnitude is built for ERR_MAX = A - 1");
+  end
 
   // Depth 1: symbols
   always_ff @(posedge clk_i) begin
@@ -49,7 +85,7 @@ module cyb_cpr_metric
       always_comb begin
         group_d[b][g] = '0;
         for (int unsigned s = 0; s < GROUP_SIZE; s++) begin
-          group_d[b][g] += GROUP_W'(distance(rotate_fine(sym_q[g*GROUP_SIZE+s], phase_t'(b))));
+          group_d[b][g] += GROUP_W'(sym_distance(rotate_fine(sym_q[g*GROUP_SIZE+s], phase_t'(b))));
         end
       end
     end
