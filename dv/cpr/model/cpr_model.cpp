@@ -123,7 +123,7 @@ struct CycleRec {
   bool missing = false;
   bool unexpected = false;
   bool votes = false;
-  bool corr_on_event = false;
+  bool restart = false;
   int framing_after = kFramingNone;
   uint8_t pilot_mask = 0;  // slot p is lane 28p
   Sym sent[kPols][kPilotSlots];
@@ -145,6 +145,7 @@ struct Pilot {
 struct Event {
   int64_t pos = 0;
   int value = 0;
+  bool restart = false;
   uint64_t cycle = 0;  // input cycle whose decision issued it
 };
 
@@ -181,6 +182,8 @@ struct OutStage {
   std::array<bool, kPols> slip{};
   std::array<std::array<Sym, kLanes>, kPols> sym{};
   std::array<std::array<uint8_t, kLanes>, kPols> phase{};
+  std::array<int, kPols> event_count{};
+  std::array<std::array<Model::Probe::OutEvent, kMaxOutEvents>, kPols> events{};
 };
 
 struct Report {
@@ -221,6 +224,10 @@ struct Model::State {
   OutStage out1;
   OutStage out2;
   std::array<bool, kPols> lock_held{};
+
+  // framing and lock as the counts see them, copied into STATUS every edge
+  bool status_framed = false;
+  std::array<bool, kPols> status_lock{};
   Report rep1;
   Report rep2;
 
@@ -230,7 +237,7 @@ struct Model::State {
   void frame_entry(CycleRec& rec, bool frame_start, const Settings& snapshot, uint64_t n);
   void decide(uint64_t n);
   void detect(int p, uint64_t n, CycleRec& rec, const bool* down, const bool* up);
-  void issue(int p, uint64_t n, int64_t pos);
+  void issue(int p, uint64_t n, int64_t pos, int value, bool restart);
   void exit(uint64_t n, uint64_t tick, OutStage& out);
   void tick(const PinsIn& in, const Settings& snapshot, Report& report, OutStage& out);
 
@@ -248,6 +255,8 @@ void Model::State::reset_datapath() {
   out1 = OutStage{};
   out2 = OutStage{};
   lock_held = {};
+  status_framed = false;
+  status_lock = {};
   rep1 = Report{};
   rep2 = Report{};
   snapshot_taken = false;
@@ -278,7 +287,7 @@ void Model::State::frame_entry(CycleRec& rec, bool frame_start, const Settings& 
       ++fc;
       candidate = true;
       candidate_cycle = n;
-      candidate_f = frame_set.f;
+      candidate_f = snapshot.f;
     } else {
       ++fc;
     }
@@ -298,7 +307,7 @@ void Model::State::frame_entry(CycleRec& rec, bool frame_start, const Settings& 
   rec.boundary = rec.framed && fc == 0;
   rec.votes = framing == kFramingConfirmed;
   rec.framing_after = framing;
-  rec.corr_on_event = rec.accepted && rec.set.corr_en && !prev_set.corr_en;
+  rec.restart = rec.accepted && rec.set.corr_en && !prev_set.corr_en;
   prev_set = rec.set;
 
   // pilots and the sent corner points
@@ -378,13 +387,14 @@ void Model::State::decide(uint64_t n) {
   }
 }
 
-void Model::State::issue(int p, uint64_t n, int64_t pos) {
+void Model::State::issue(int p, uint64_t n, int64_t pos, int value, bool restart) {
   PolState& state = pol[p];
   if (pos < state.prev_event) fail("event before the previous one", n, p);
   if (state.queue_size == kQueueRing) fail("event queue of the model is full", n, p);
   Event& event = state.queue[(state.queue_head + state.queue_size) % kQueueRing];
   event.pos = pos;
-  event.value = state.c_ref;
+  event.value = value;
+  event.restart = restart;
   event.cycle = n;
   ++state.queue_size;
   state.prev_event = pos;
@@ -503,16 +513,15 @@ void Model::State::detect(int p, uint64_t n, CycleRec& rec, const bool* down, co
     }
   }
 
-  // events
-  if (rec.corr_on_event) {
-    issue(p, n, base);
-  } else if (declared >= 0 && rec.set.corr_en) {
+  // events, the restart first so that it limits the declaration's own
+  if (rec.restart) issue(p, n, base, c_before, true);
+  if (declared >= 0 && rec.set.corr_en) {
     const int64_t back = n > static_cast<uint64_t>(kBackLimit)
                              ? static_cast<int64_t>(kLanes * (n - kBackLimit))
                              : 0;
     if (first_acq || start < back) start = back;
     if (start < state.prev_event) start = state.prev_event;
-    issue(p, n, start);
+    issue(p, n, start, state.c_ref, false);
   }
 
   decision.lock = state.locked;
@@ -531,11 +540,22 @@ void Model::State::exit(uint64_t n, uint64_t tick, OutStage& out) {
     PolState& state = pol[p];
     int c = state.c_out;
     int applied = 0;
+    int restarts = 0;
+    int others = 0;
     int correction[kLanes];
     for (int l = 0; l < kLanes; ++l) {
       while (state.queue_size > 0 && state.queue[state.queue_head].pos <= base + l) {
         const Event& event = state.queue[state.queue_head];
         if (event.pos < base) fail("event reached the exit after its position left", event.cycle, p);
+        if (event.restart) {
+          if (event.pos != base) fail("restart off lane 0", event.cycle, p);
+          if (++restarts > 1) fail("more than one restart in one output cycle", n, p);
+        } else if (++others > 2) {
+          fail("more than two events besides the restart in one output cycle", n, p);
+        }
+        out.events[p][applied] = Model::Probe::OutEvent{static_cast<uint8_t>(l),
+                                                        static_cast<uint8_t>(event.value),
+                                                        event.restart};
         c = event.value;
         ++applied;
         state.queue_head = (state.queue_head + 1) % kQueueRing;
@@ -543,9 +563,9 @@ void Model::State::exit(uint64_t n, uint64_t tick, OutStage& out) {
       }
       correction[l] = c;
     }
-    if (applied > 2) fail("more than two events in one output cycle", n, p);
     state.c_out = c;
 
+    out.event_count[p] = applied;
     out.slip[p] = applied > 0;
     out.lock[p] = rec.decision[p].lock;
     for (int l = 0; l < kLanes; ++l) {
@@ -806,12 +826,16 @@ void Model::step(const PinsIn& in) {
   std::array<uint64_t, kNumCounters> increment{};
   uint8_t causes = 0;
   const Report& report = s.rep2;
+  if (report.valid && !dp_reset) {
+    s.status_framed = report.framed;
+    if (report.det_valid)
+      for (int p = 0; p < kPols; ++p) s.status_lock[p] = report.decision[p].lock;
+  }
   if (report.valid && !dp_reset && !apb_reset) {
     increment[kFrames] = report.accepted;
     increment[kMissing] = report.missing;
     increment[kUnexpected] = report.unexpected;
     if (report.missing || report.unexpected) causes |= kIrqFraming;
-    next.framed = report.framed;
     if (report.det_valid) {
       for (int p = 0; p < kPols; ++p) {
         const Decision& d = report.decision[p];
@@ -822,7 +846,6 @@ void Model::step(const PinsIn& in) {
         increment[kMismX + p] = static_cast<uint64_t>(d.mismatches);
         if (d.slip) causes |= p == 0 ? kIrqSlipX : kIrqSlipY;
         if (d.loss) causes |= p == 0 ? kIrqLossX : kIrqLossY;
-        next.lock[p] = d.lock;
       }
     }
   }
@@ -855,11 +878,11 @@ void Model::step(const PinsIn& in) {
   s.rep1 = fresh_report;
   s.snapshot_taken = accepted;
 
-  if (dp_reset) {
-    s.reset_datapath();
-    next.framed = false;
-    next.lock = {};
-  }
+  // STATUS copies the datapath's view at every edge, so it returns right
+  // after an APB reset without waiting for a count
+  if (dp_reset) s.reset_datapath();
+  next.framed = s.status_framed;
+  next.lock = s.status_lock;
   if (apb_reset) next = Regs{};
   s.regs = next;
 
@@ -887,6 +910,8 @@ Model::Probe Model::probe() const {
   probe.epoch = s.regs.epoch;
   probe.out_cycle = s.out2.cycle;
   probe.out_phase = s.out2.phase;
+  probe.out_event_count = s.out2.event_count;
+  probe.out_events = s.out2.events;
   return probe;
 }
 

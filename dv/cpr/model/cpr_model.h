@@ -13,6 +13,7 @@ constexpr int kLanes = 112;
 constexpr int kPols = 2;  // 0 is X, 1 is Y
 constexpr int kLatTicks = 34;
 constexpr int kDetTicks = 12;
+constexpr int kMaxOutEvents = 3;  // one restart and two other events
 
 struct Sym {
   int8_t i = 0;
@@ -87,6 +88,15 @@ class Model {
     // the symbol was derotated by (out_phase - 8) pi/32
     std::array<std::array<uint8_t, kLanes>, kPols> out_phase{};
     std::array<uint64_t, kPols> events{};  // issued since the datapath reset
+
+    // events applied in that output cycle, in order
+    struct OutEvent {
+      uint8_t lane = 0;
+      uint8_t value = 0;
+      bool restart = false;
+    };
+    std::array<int, kPols> out_event_count{};
+    std::array<std::array<OutEvent, kMaxOutEvents>, kPols> out_events{};
   };
   Probe probe() const;
 
