@@ -136,6 +136,8 @@ struct OutRec {
   std::array<bool, kPols> slip{};
   Lanes sym{};
   std::array<std::array<uint8_t, kLanes>, kPols> phase{};
+  std::array<int, kPols> event_count{};
+  std::array<std::array<Model::Probe::OutEvent, kMaxOutEvents>, kPols> events{};
 };
 
 struct Bench {
@@ -155,7 +157,10 @@ struct Bench {
       rec.lock = out.out_lock;
       rec.slip = out.out_slip;
       rec.sym = out.out_sym;
-      rec.phase = model.probe().out_phase;
+      const Model::Probe probe = model.probe();
+      rec.phase = probe.out_phase;
+      rec.event_count = probe.out_event_count;
+      rec.events = probe.out_events;
       outs.push_back(rec);
     }
     if (out.ready && in.in_valid) tick_clock.push_back(clock);
@@ -529,6 +534,48 @@ void test_framing() {
   }
 }
 
+// The framer moves from 8 to 10 cycles at its frame start of cycle 16, and
+// FRAME = 10 is committed late, after that frame start. The candidate of
+// cycle 26 takes F' from the active set of cycle 27, so a commit before it
+// moves framing at 36 and a commit after it only at 46, with 36 as the next
+// candidate.
+void test_candidate_length() {
+  Stream stream = make_stream(90, 256, 56, 0x7FFF, 0x5A5A, [](int64_t) { return 0.0; });
+  std::vector<bool> starts(90, false);
+  for (int n : {0, 8, 16, 26, 36, 46, 56, 66, 76, 86}) starts[n] = true;
+  struct Case {
+    const char* name;
+    int commit_after;  // input cycles fed before the commit
+    std::vector<int> boundaries;
+    uint32_t frames, missing, unexpected;
+  };
+  const Case cases[] = {
+      {"commit before the candidate", 20, {0, 8, 16, 24, 32, 36, 46}, 9, 2, 1},
+      {"commit after the candidate", 30, {0, 8, 16, 24, 32, 40, 46}, 8, 3, 2},
+  };
+  for (const Case& c : cases) {
+    const std::string name = std::string("F changed, ") + c.name + ": ";
+    Bench bench;
+    bench.reset();
+    configure(bench, 0x3412, 8);
+    bench.feed(stream, 0, c.commit_after, &starts);
+    check(!bench.write(kFrame, 10), name + "FRAME");
+    check(!bench.write(kCommit, 1), name + "COMMIT");
+    bench.feed(stream, c.commit_after, 90, &starts);
+    bench.idle(4);
+    check_eq(bench.read(kCntFrames), c.frames, name + "CNT_FRAMES");
+    check_eq(bench.read(kCntMissing), c.missing, name + "CNT_MISSING");
+    check_eq(bench.read(kCntUnexpected), c.unexpected, name + "CNT_UNEXPECTED");
+    check_eq(bench.read(kStatus) & 3, 2u, name + "STATUS framed, nothing pending");
+    std::vector<int> seen;
+    for (size_t k = 0; k < bench.outs.size(); ++k)
+      if (bench.outs[k].frame_start) seen.push_back(static_cast<int>(k));
+    std::vector<int> want = c.boundaries;
+    for (int n = 56; n < 90 - kLatTicks; n += 10) want.push_back(n);
+    check(seen == want, name + "out_frame_start cycles");
+  }
+}
+
 void test_registers() {
   Bench bench;
   bench.reset();
@@ -673,6 +720,125 @@ void test_counter_timing() {
   bench.in.rst_n = true;
   bench.idle(4);
   check_eq(bench.read(kCntFrames), 0u, "count lost to a datapath reset in c(n) + 2");
+}
+
+// Ticks 0 to 39 at full rate with rst_ni low in the cycle of tick 38, so the
+// datapath reset is active in the cycle after the taken cycle 39. Cycle 39
+// (a frame start) is therefore no tick, and tick 38 would leave in the reset
+// cycle, so the outputs are those of ticks 34 to 37. The COMMIT before stays
+// pending until the first frame start after the reset.
+void test_taken_before_reset() {
+  Bench bench;
+  bench.reset();
+  check(!bench.write(kCommit, 1), "COMMIT");
+  bench.outs.clear();
+  const uint64_t start = bench.clock;
+  for (int n = 0; n < 40; ++n) {
+    bench.in.in_valid = true;
+    bench.in.in_frame_start = n == 39;
+    bench.in.rst_n = n != 38;
+    bench.step();
+  }
+  bench.in.in_valid = false;
+  bench.in.in_frame_start = false;
+  bench.in.rst_n = true;
+  bench.step();
+  check(!bench.out.ready && !bench.out.out_valid, "reset cycle after the taken cycle");
+  bench.idle(3);
+
+  std::vector<uint64_t> clocks;
+  for (const OutRec& rec : bench.outs) clocks.push_back(rec.clock - start);
+  check(clocks == std::vector<uint64_t>{36, 37, 38, 39}, "outputs of ticks 34 to 37 only");
+  check_eq(bench.read(kStatus), 1u, "frame start lost with its cycle: PENDING stays");
+  check_eq(bench.read(kCntFrames), 0u, "frame start lost with its cycle: not counted");
+
+  // ticks count from 0 again, so the first output is the frame start
+  Stream zero;
+  zero.rx.assign(40, Lanes{});
+  zero.frame_start.assign(40, false);
+  zero.frame_start[0] = true;
+  bench.outs.clear();
+  bench.tick_clock.clear();
+  bench.feed(zero, 0, 40);
+  bench.idle(4);
+  check_eq(static_cast<int>(bench.outs.size()), 40 - kLatTicks, "outputs after the reset");
+  check(!bench.outs.empty() && bench.outs[0].frame_start, "first output after the reset is its frame start");
+  check(!bench.outs.empty() && bench.outs[0].clock == bench.tick_clock[kLatTicks] + 2,
+        "first output after the reset at c(34) + 2");
+  check_eq(bench.read(kStatus) & 3, 2u, "frame start after the reset: framed, PENDING cleared");
+  check_eq(bench.read(kCntFrames), 1u, "frame start after the reset counted");
+}
+
+// STATUS read with its access phase `offset` cycles after the single cycle
+// of a datapath or APB reset, framed and both polarizations locked before.
+uint32_t status_around_reset(bool apb, int offset, bool& pready) {
+  Stream stream = make_stream(60, 8, 28, 0x7FFF, 0x5A5A, [](int64_t) { return 0.0; });
+  Bench bench;
+  bench.reset();
+  configure(bench, 0x3402, 8);
+  bench.feed(stream, 0, 40);
+  bench.idle(4);
+  uint32_t value = 0;
+  for (int k = -3; k <= offset; ++k) {
+    PinsIn& in = bench.in;
+    in.rst_n = apb || k != -2;
+    in.preset_n = !apb || k != -2;
+    in.psel = k >= offset - 1;
+    in.penable = k == offset;
+    in.paddr = kStatus;
+    bench.step();
+    if (k == 0) check(apb ? !bench.out.pready : !bench.out.ready, "reset cycle at offset 0");
+    if (k == offset) {
+      value = bench.out.prdata;
+      pready = bench.out.pready;
+    }
+  }
+  bench.in.psel = false;
+  bench.in.penable = false;
+  return value;
+}
+
+void test_status_resets() {
+  struct Case {
+    bool apb;
+    int offset;
+    bool pready;
+    uint32_t status;
+  };
+  const Case cases[] = {
+      {false, -1, true, 0xE}, {false, 0, true, 0xE}, {false, 1, true, 0}, {false, 2, true, 0},
+      {true, -1, true, 0xE},  {true, 0, false, 0},   {true, 1, true, 0},  {true, 2, true, 0xE},
+      {true, 3, true, 0xE},
+  };
+  for (const Case& c : cases) {
+    const std::string name = std::string(c.apb ? "APB" : "datapath") + " reset, STATUS read " +
+                             std::to_string(c.offset) + " cycles after it";
+    bool pready = false;
+    const uint32_t status = status_around_reset(c.apb, c.offset, pready);
+    check_eq(pready, c.pready, name + ": pready");
+    if (c.pready) check_eq(status, c.status, name);
+  }
+
+  // after a datapath reset FRAMED returns at the edge that counts the frame
+  // start, ending c + 2
+  auto framed_seen = [](int offset) {
+    Bench bench;
+    bench.reset();
+    bench.in.in_valid = true;
+    bench.in.in_frame_start = true;
+    bench.step();
+    bench.in.in_valid = false;
+    bench.in.in_frame_start = false;
+    bench.idle(offset - 2);
+    bench.in.psel = true;
+    bench.in.paddr = kStatus;
+    bench.step();
+    bench.in.penable = true;
+    bench.step();
+    return bench.out.prdata;
+  };
+  check_eq(framed_seen(2), 0u, "FRAMED not yet seen in c + 2");
+  check_eq(framed_seen(3), 2u, "FRAMED seen in c + 3, with the frame count");
 }
 
 // Compares every output symbol with rotq(rotq(sat(R(x, b)), q), c) for the
@@ -882,7 +1048,7 @@ void test_doubt_intervals() {
 }
 
 // C5: correction off, a jump is counted once and not corrected; correction
-// turned on at a later frame start issues an event there.
+// turned on at a later frame start issues a restart there.
 void test_correction_on() {
   const int64_t jump = kLanes * 20 + 40;
   auto phase = [&](int64_t pos) { return pos < jump ? 0.0 : M_PI / 2; };
@@ -917,10 +1083,10 @@ void test_correction_on() {
   check(after, "corrected from the frame start on");
 }
 
-// Correction turned on at the frame start of cycle 32 issues an event at
+// Correction turned on at the frame start of cycle 32 issues a restart at
 // 3584 with c = 0. The channel turns a quarter at 3532, after the pilot at
 // 3528, and the slip on cycle 33 would start at 3529 but is held at the
-// frame start's event.
+// restart.
 void test_previous_event_limit() {
   const int64_t jump = kLanes * 31 + 60;
   Stream stream = make_stream(80, 16, 56, 0x7FFF, 0x5A5A,
@@ -938,16 +1104,73 @@ void test_previous_event_limit() {
       bench, stream, 46, [](int64_t) { return 8; }, [](int64_t) { return 0; },
       [](int64_t pos) { return pos >= kLanes * 32 ? 1 : 0; }, name);
   check_slips(bench, 46, {32}, name);
+  check_eq(bench.outs[32].event_count[0], 2, name + "restart and slip in output cycle 32");
   check_eq(bench.read(kCntSlipX), 1u, name + "CNT_SLIP_X");
 }
 
-// C3: random input at V = T = 1, P = 28, so that events come nearly every
-// cycle. The model aborts if an event falls before the previous one, if more
-// than two fall in an output cycle, or if more than QUEUE_DEPTH wait.
-void test_event_storm() {
+// The spec's example of a full output cycle: P = 28, V = T = 1, frames of 8
+// and correction off until the frame start of cycle 16. The channel is at pi
+// (acquisition of 2 on cycle 0, no event), turns to 3 pi/2 at lane 60 of 16
+// and to 0 at lane 100. Cycle 16 issues the restart (c = 2, c_ref before its
+// own slip) and a slip from lane 57, and cycle 17 a slip whose oldest pilot
+// has the interval from lane 85 of 16, so output cycle 16 holds all three.
+void test_restart_with_slip() {
+  const int64_t base = kLanes * 16;
+  auto phase = [&](int64_t pos) {
+    if (pos < base + 60) return M_PI;
+    return pos < base + 100 ? 1.5 * M_PI : 0.0;
+  };
+  Stream stream = make_stream(60, 8, 28, 0x7FFF, 0x5A5A, phase);
   Bench bench;
   bench.reset();
-  configure(bench, 0x1103, 32);
+  configure(bench, 0x1100, 8, 0);
+  bench.feed(stream, 0, 10);
+  check(!bench.write(kCtrl, 1), "CTRL correction on");
+  check(!bench.write(kCommit, 1), "COMMIT correction on");
+  bench.feed(stream, 10, 60);
+  bench.idle(4);
+
+  const std::string name = "restart with a slip: ";
+  check_outputs(
+      bench, stream, 26, [](int64_t) { return 8; }, [](int64_t) { return 0; },
+      [&](int64_t pos) {
+        if (pos < base) return 0;
+        if (pos < base + 57) return 2;
+        return pos < base + 85 ? 3 : 0;
+      },
+      name);
+  check_slips(bench, 26, {16}, name);
+  const Model::Probe::OutEvent want[3] = {{0, 2, true}, {57, 3, false}, {85, 0, false}};
+  for (int p = 0; p < kPols; ++p) {
+    const std::string pol = name + (p == 0 ? "X " : "Y ");
+    check_eq(bench.outs[16].event_count[p], 3, pol + "events in output cycle 16");
+    for (int e = 0; e < 3; ++e) {
+      const Model::Probe::OutEvent& got = bench.outs[16].events[p][e];
+      const std::string which = pol + "event " + std::to_string(e);
+      check_eq(static_cast<int>(got.lane), static_cast<int>(want[e].lane), which + " lane");
+      check_eq(static_cast<int>(got.value), static_cast<int>(want[e].value), which + " value");
+      check_eq(got.restart, want[e].restart, which + " restart");
+    }
+  }
+  check_eq(bench.read(kCntAcqX), 1u, name + "CNT_ACQ_X");
+  check_eq(bench.read(kCntSlipX), 2u, name + "CNT_SLIP_X");
+  check_eq(bench.read(kCntSlipX + 8), 2u, name + "CNT_SLIP_Y");
+  const Model::Probe probe = bench.model.probe();
+  check_eq(probe.c_out[0], 0, name + "c_out of X back at 0");
+  check_eq(probe.c_ref[0], 0, name + "c_ref of X at 0");
+}
+
+// C3: random input at V = T = 1, P = 28, so that events come nearly every
+// cycle. The model aborts if an event falls before the previous one, if an
+// output cycle holds more than one restart or more than two other events, or
+// if more than QUEUE_DEPTH wait. With `toggle`, every cycle is a frame start
+// and correction is committed off and on in turn, so that every second cycle
+// issues a restart.
+void test_event_storm(bool toggle) {
+  const int frame = toggle ? 1 : 32;
+  Bench bench;
+  bench.reset();
+  configure(bench, 0x1103, static_cast<uint32_t>(frame));
   uint32_t lcg = 99;
   Stream stream;
   const int cycles = 20000;
@@ -959,22 +1182,31 @@ void test_event_storm() {
         s = Sym{static_cast<int8_t>(lcg >> 8), static_cast<int8_t>(lcg >> 16)};
       }
     stream.rx.push_back(lanes);
-    stream.frame_start.push_back(n % 32 == 0);
+    stream.frame_start.push_back(n % frame == 0);
   }
   uint64_t most = 0;
+  int restarts = 0;
   for (int n = 0; n < cycles; ++n) {
     bench.feed(stream, n, n + 1);
     if (n % 3 == 2) bench.idle(1);
+    if (toggle) {
+      bench.write(kCtrl, static_cast<uint32_t>(n & 1));
+      bench.write(kCommit, 1);
+    }
     const Model::Probe probe = bench.model.probe();
     most = std::max<uint64_t>(most, std::max(probe.queue[0], probe.queue[1]));
   }
   bench.idle(4);
+  for (const OutRec& rec : bench.outs)
+    for (int e = 0; e < rec.event_count[0]; ++e) restarts += rec.events[0][e].restart;
   const uint32_t slips = bench.read(kCntSlipX);
-  std::printf("event storm: %u slips of X, %llu events, at most %llu waiting\n", slips,
-              static_cast<unsigned long long>(bench.model.probe().events[0]),
+  const std::string name = toggle ? "event storm with restarts" : "event storm";
+  std::printf("%s: %u slips of X, %llu events, %d restarts, at most %llu waiting\n", name.c_str(),
+              slips, static_cast<unsigned long long>(bench.model.probe().events[0]), restarts,
               static_cast<unsigned long long>(most));
-  check(slips > static_cast<uint32_t>(cycles / 4), "slips in most cycles");
-  check(most > 10, "the queue fills");
+  check(slips > static_cast<uint32_t>(cycles / 4), name + ": slips in most cycles");
+  check(most > 10, name + ": the queue fills");
+  if (toggle) check(restarts > cycles / 4, name + ": restarts in every second cycle");
 }
 
 // Random gaps, frame starts, commits, register writes, jumps and both
@@ -1061,9 +1293,13 @@ void test_random_traffic() {
     outputs += out.out_valid;
     if (!dp_reset && in.in_valid) ticks.push_back(cycle);
   }
-  std::printf("random traffic: %d outputs\n", outputs);
+  int restarts = 0;
+  for (const OutRec& rec : bench.outs)
+    for (int e = 0; e < rec.event_count[0]; ++e) restarts += rec.events[0][e].restart;
+  std::printf("random traffic: %d outputs, %d restarts of X\n", outputs, restarts);
   check_eq(timing_errors, 0, "random traffic: ready, pready and out_valid timing");
   check(outputs > 10000, "random traffic: outputs flowed");
+  check(restarts > 0, "random traffic: restarts reached the exit");
 }
 
 }  // namespace
@@ -1078,6 +1314,9 @@ int main() {
   test_framing();
   test_registers();
   test_counter_timing();
+  test_taken_before_reset();
+  test_status_resets();
+  test_candidate_length();
   test_slips();
   test_first_acquisition();
   test_back_limit();
@@ -1086,7 +1325,9 @@ int main() {
   test_doubt_intervals();
   test_correction_on();
   test_previous_event_limit();
-  test_event_storm();
+  test_restart_with_slip();
+  test_event_storm(false);
+  test_event_storm(true);
   test_random_traffic();
   std::printf("%d failed checks\n", failures);
   return failures == 0 ? 0 : 1;
