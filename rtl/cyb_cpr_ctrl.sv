@@ -3,10 +3,8 @@
 // Software writes the shadow settings, and COMMIT copies them to the active
 // set and advances the epoch. The frame unit takes the active set at each
 // accepted frame start, which clears PENDING. The reports of every advance
-// drive thirteen 48-bit counters, whose high words are read through a latch
-// loaded by the low-word read, and five sticky interrupt causes. Transfers
-// complete without wait states, and a read sees the registers of its own
-// access phase.
+// drive thirteen 48-bit counters, read through a latch loaded by the
+// low-word read, and five sticky interrupt causes.
 
 `include "cyb_assert.svh"
 
