@@ -8,6 +8,7 @@ cyb_cpr_estimate.sv
 cyb_cpr_rotate.sv
 cyb_cpr_frame.sv
 cyb_cpr_pilot.sv
+cyb_cpr_queue.sv
 cyb_cpr_delay.sv
 cyb_cpr_ctrl.sv
 cyb_cpr.sv
