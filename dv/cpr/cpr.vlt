@@ -8,8 +8,3 @@ hier_block -module "cyb_cpr_metric"
 // the gate see the reset even from a random start where it never falls, and
 // the assertions' disable conditions read the same resets.
 lint_off -rule SYNCASYNCNET -file "*/cyb_cpr.sv"
-
-// The register block takes rst_ni as its asynchronous reset and drives
-// pready_o with it, and the assertions' disable conditions sample it on the
-// clock.
-lint_off -rule SYNCASYNCNET -file "*/cyb_cpr_ctrl.sv" -match "*'rst_ni'*"
