@@ -1196,6 +1196,15 @@ module tb_cyb_cpr_ctrl;
     bench.check(data == SETTING_RESET[S_FRAME], $sformatf(
                 "read in the first cycle after reset: %08h", data));
 
+    // STATUS copies the datapath from the second cycle after release
+    bench.hold_status = 1;
+    bench.send(status_reports(1'b0, 1'b1, 2'b11));
+    access_across_release(1'b0, REG_STATUS, 32'h0, data);
+    bench.check(data == 32'h0, $sformatf("STATUS in the first cycle after reset: %08h", data));
+    expect_status(1'b1, 2'b11);
+    bench.send(status_reports(1'b0, 1'b0, 2'b00));
+    bench.hold_status = 0;
+
     // setup phase in the first cycle after release
     bench.presetn = 1'b0;
     bench.idle(4);
