@@ -101,6 +101,10 @@ LINT_CHECKS += $(foreach b,$(TOP_BUILDS),lint-verilator-$(b) lint-slang-$(b))
 LINT_CHECKS += $(foreach u,$(LINT_UNITS),lint-verilator-$(u) lint-slang-$(u))
 LINT_CHECKS += $(if $(LINT_UNITS),,lint-verilator-full-tp4 lint-verilator-full-tp93)
 
+# The carrier recovery top: front end, full pass with its hierarchical
+# metric blocks, and slang
+LINT_CHECKS += lint-verilator-cpr lint-verilator-full-cpr lint-slang-cpr
+
 lint:
 	$(call run_group,lint,$(LINT_CHECKS),$(JOBS))
 
@@ -142,6 +146,21 @@ lint-slang-cyb_%:
 	@$(RUN_CHECK) --timeout $(LINT_TIMEOUT) lint $@ -- \
 	  $(SLANG_LINT) --top cyb_$* -I $(RTL_DIR) $(PKG_FILES) $(CPR_PKG_FILES) \
 	  $(RTL_DIR)/cyb_$*.sv -y $(RTL_DIR) --libext .sv
+
+lint-verilator-cpr:
+	@mkdir -p $(FLOW_DIR)/lint
+	@$(RUN_CHECK) --files $(CPR_SIM_LIST) --timeout $(LINT_TIMEOUT) lint $@ -- \
+	  $(VERILATOR_LINT) dv/cpr/cpr.vlt --top-module $(CPR_TOP) -F $(CPR_SIM_LIST)
+
+lint-verilator-full-cpr:
+	@mkdir -p $(FLOW_DIR)/lint/$@
+	@$(RUN_CHECK) --files $(CPR_SIM_LIST) --timeout $(LINT_TIMEOUT) lint $@ -- \
+	  $(VERILATOR) --cc -Wall --hierarchical --Mdir $(FLOW_DIR)/lint/$@ $(WAIVERS) \
+	  dv/cpr/cpr.vlt -I$(abspath $(RTL_DIR)) --top-module $(CPR_TOP) -F $(CPR_SIM_LIST)
+
+lint-slang-cpr:
+	@$(RUN_CHECK) --files $(CPR_SIM_LIST) --timeout $(LINT_TIMEOUT) lint $@ -- \
+	  $(SLANG_LINT) --top $(CPR_TOP) -F $(CPR_SIM_LIST)
 
 format:
 	$(VERIBLE_FORMAT) --inplace $(SV_SOURCES)
@@ -185,7 +204,7 @@ run-coverage-%:
 # elab: synthesis reads the whole design and refuses latches, combinational
 # loops, undriven and multiply driven nets
 
-ELAB_CHECKS := $(addprefix elab-,$(TOP_BUILDS))
+ELAB_CHECKS := $(addprefix elab-,$(TOP_BUILDS)) elab-cpr
 
 elab:
 	$(call run_group,elab,$(ELAB_CHECKS),$(JOBS))
@@ -195,6 +214,10 @@ elab:
 elab-tp%:
 	@$(RUN_CHECK) --files $(SIM_LIST) --files $(SYN_LIST) --timeout $(ELAB_TIMEOUT) elab $@ -- \
 	  $(call elab_command,$(TOP),$*,$(SIM_LIST))
+
+elab-cpr:
+	@$(RUN_CHECK) --files $(CPR_SIM_LIST) --files $(CPR_SYN_LIST) --timeout $(ELAB_TIMEOUT) elab $@ -- \
+	  $(call elab_command,$(CPR_TOP),,$(CPR_SIM_LIST))
 
 # ---------------------------------------------------------------------------
 # synth: each unit alone at full size, slow corner, boundary constraints
