@@ -1,4 +1,5 @@
-// Runs one top-level test: +test=NAME [+name=LABEL] [+seed=N] [+init=random]; +list names them
+// Runs one top-level test: +test=NAME [+name=LABEL] [+seed=N] [+init=random] [+verbose=1]; +list
+// names them
 
 #include <chrono>
 #include <cstdio>
@@ -33,8 +34,10 @@ int main(int argc, char** argv) {
   }
   const char* name = plus_arg(argc, argv, "test");
   if (!name) {
-    std::fprintf(stderr, "usage: %s +test=NAME [+name=LABEL] [+seed=N] [+init=random] | +list\n",
-                 argv[0]);
+    std::fprintf(
+        stderr,
+        "usage: %s +test=NAME [+name=LABEL] [+seed=N] [+init=random] [+verbose=1] | +list\n",
+        argv[0]);
     return 2;
   }
   const TestCase* test = nullptr;
@@ -53,6 +56,8 @@ int main(int argc, char** argv) {
   run.seed = seed ? std::strtoull(seed, nullptr, 0) : 1;
   const char* init = plus_arg(argc, argv, "init");
   run.random_init = init && std::strcmp(init, "random") == 0;
+  const char* verbose = plus_arg(argc, argv, "verbose");
+  run.verbose = verbose && std::strcmp(verbose, "0") != 0;
 
   std::printf("%s: against %s, seed %llu%s\n", label, cpr::top::Dut::kind(),
               static_cast<unsigned long long>(run.seed), run.random_init ? ", random start" : "");

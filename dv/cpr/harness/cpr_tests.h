@@ -18,6 +18,7 @@ namespace top {
 struct TestRun {
   uint64_t seed = 1;
   bool random_init = false;
+  bool verbose = false;  // the soak lists its actions
 };
 
 struct TestCase {

@@ -62,6 +62,12 @@ class CommitPlanner {
     const int64_t frame = channel.frame() + 1;
     bench.apb().write(kRegCommit, 1, 0xF, int64_t(bench.now()) + 1);
     channel.plan_framing(frame, pending_.framing());
+    if (verbose) {
+      note("cycle %llu: COMMIT for channel frame %lld, EST %s, F %d, seeds %s %s, CTRL %s",
+           static_cast<unsigned long long>(bench.now() + 1), static_cast<long long>(frame),
+           hex(pending_.est_word()).c_str(), pending_.f, hex(pending_.seed_x).c_str(),
+           hex(pending_.seed_y).c_str(), hex(pending_.ctrl_word()).c_str());
+    }
     planned_[frame] = pending_;
     last_ = pending_;
     commits_++;
@@ -69,6 +75,7 @@ class CommitPlanner {
   }
 
   uint64_t commits() const { return commits_; }
+  bool verbose = false;
   const Settings& last() const { return last_; }
 
   // channel frames that run in bypass, from `first_frame` to `last_frame`
@@ -482,6 +489,7 @@ void test_soak(const TestRun& run) {
   auto bench = make_bench(run, options);
   Rng& rng = bench->rng();
   CommitPlanner planner(0.02, 2, 64);
+  planner.verbose = run.verbose;
   bench->on_before([&planner](Bench& b) { planner.step(b); });
   bench->hold_input(false);
 
@@ -495,6 +503,12 @@ void test_soak(const TestRun& run) {
     actions[action]++;
     Channel& channel = bench->channel();
     const uint64_t ahead = channel.made() + uint64_t(rng.range(1, 20));
+    if (run.verbose) {
+      note("cycle %llu, channel cycle %llu: action %d, at channel cycle %llu",
+           static_cast<unsigned long long>(bench->now()),
+           static_cast<unsigned long long>(channel.next_index()), action,
+           static_cast<unsigned long long>(ahead));
+    }
     switch (action) {
       case 0: {
         static const double kSizes[] = {kPi / 2, -kPi / 2, kPi, 0.4, -1.9};

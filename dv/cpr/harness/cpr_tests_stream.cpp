@@ -469,6 +469,8 @@ void test_frame_stray(const TestRun& run) {
           "a slip followed a stray frame start");
 }
 
+// Framing moved twice: at the same F, and to a new F committed just before
+// the framer changes, which is followed within two frames.
 void test_frame_moved(const TestRun& run) {
   auto bench = make_bench(run);
   Settings settings;
@@ -478,19 +480,29 @@ void test_frame_moved(const TestRun& run) {
   const uint64_t move = first + 5 * 32 + 11;
   bench->channel().at_cycle(move, [](Channel& c) { c.restart_frame_here(); });
   bench->hold_input(false);
-  bench->run_ticks(first + 32 * 14);
+  run_to_frame(*bench, 12);
+
+  Settings wide = settings;
+  wide.f = 45;
+  bench->push_settings(wide);
+  bench->wait_apb();
+  const uint64_t second = bench->channel().made() + 1;
+  bench->channel().plan_framing(bench->channel().frame() + 1, wide.framing());
+  bench->channel().at_cycle(second, [](Channel& c) { c.restart_frame_here(); });
+  bench->run_ticks(300);
   settle(*bench);
 
   report_stream(*bench);
-  // channel frame 6 opens at the move, which is not yet accepted
+  // the frame opened by each move is accepted only at its second frame start
   check_frame_starts(*bench, [&](const OutCycle& out) {
-    return uint64_t(out.channel_index) < move || uint64_t(out.channel_index) >= move + 32;
+    const uint64_t index = uint64_t(out.channel_index);
+    return !(index >= move && index < move + 32) && !(index >= second && index < second + 45);
   });
   require_no_turned(*bench, "framing moved", all);
   const FramingCounts counts = read_framing(*bench);
-  require(counts.unexpected == 1 && counts.missing == 1,
-          "the move should count one unexpected and one missing frame start");
-  require(bench->read_reg(kRegStatus) & kStatusFramed, "framing not confirmed after the move");
+  require(counts.unexpected == 2 && counts.missing == 2,
+          "each move should count one unexpected and one missing frame start");
+  require(bench->read_reg(kRegStatus) & kStatusFramed, "framing not confirmed after the moves");
 }
 
 // A datapath reset, then the channel at each quadrant. The first acquisition
