@@ -465,8 +465,37 @@ void test_reset_datapath(const TestRun& run) {
     require(bench->read_reg(kRegStatus) == (kStatusFramed | kStatusLockX | kStatusLockY),
             "not framed and locked again after the datapath reset");
   }
-  require(*firsts == 3, "saw " + std::to_string(*firsts) + " first cycles after 3 resets");
-  note("3 datapath resets: input and an APB access in the first cycle after each");
+
+  // A frame start taken in the cycle before the reset becomes active is lost
+  // with it, so a pending COMMIT stays pending.
+  Settings next = settings;
+  next.seed_y = 0x2222;
+  bench->push_settings(next);
+  bench->wait_apb();
+  // 0 waits for the frame start, 1 holds the reset input low for one cycle
+  auto step = std::make_shared<int>(0);
+  bench->on_before([step](Bench& b) {
+    const SentCycle* cycle = nullptr;
+    if (*step == 1) {
+      b.set_rst_n(true);
+      *step = 2;
+    } else if (*step == 0 && b.will_take(1, &cycle) && cycle->frame_start) {
+      b.set_rst_n(false);
+      *step = 1;
+    }
+  });
+  bench->run_until([&] { return *step == 2; }, 400, "a frame start to lose");
+  bench->run(6);
+  expect_read(*bench, kRegStatus, kStatusPending, "STATUS after a frame start lost to the reset");
+  run_to_frame(*bench, bench->channel().frame() + 1);
+  bench->run(3);
+  require((bench->read_reg(kRegStatus) & kStatusPending) == 0,
+          "PENDING still set after the next frame start");
+  expect_read(*bench, kRegEpoch, 2, "EPOCH");
+  note("a frame start lost to the datapath reset leaves PENDING set");
+
+  require(*firsts == 4, "saw " + std::to_string(*firsts) + " first cycles after 4 resets");
+  note("4 datapath resets: input and an APB access in the first cycle after each");
   settle(*bench);
   report_stream(*bench);
 }
@@ -501,12 +530,15 @@ void test_reset_apb(const TestRun& run) {
   for (int length : lengths) {
     changes[bench->now() + 1] = false;
     bench->set_preset_n(false);
-    // this read waits in its access phase across the reset
-    bench->apb().read(kRegActCtrl, int64_t(bench->now()) + 2);
+    // This read waits in its access phase across the reset and completes in
+    // the first cycle after it, where STATUS still reads 0.
+    ApbXferPtr waiting = bench->apb().read(kRegStatus, int64_t(bench->now()) + 2);
     bench->run(uint64_t(length));
     bench->set_preset_n(true);
     bench->run(4);
     bench->wait_apb();
+    require(waiting->done && waiting->rdata == 0 && !waiting->slverr,
+            "STATUS read " + hex(waiting->rdata) + " in the first cycle after the APB reset");
     // STATUS follows the datapath's framing and lock again once the reset ends
     for (const Register& reg : kRegisters) {
       const uint32_t want =

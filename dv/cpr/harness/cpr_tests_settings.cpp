@@ -165,11 +165,27 @@ void test_commit_frame_start(const TestRun& run) {
           "the COMMIT did not land one cycle after frame 9's frame start");
   read_checked(*bench, kRegStatus, kStatusPending | kStatusFramed | kStatusLockX | kStatusLockY,
                "STATUS after the late COMMIT");
+
+  // frame 10's frame start clears PENDING at the edge that ends the cycle after it
+  auto around = std::make_shared<std::vector<ApbXferPtr>>();
+  bench->on_before([around](Bench& b) {
+    const SentCycle* next = nullptr;
+    if (!around->empty() || !b.will_take(1, &next) || next->frame != 10 || next->frame_cycle != 0) {
+      return;
+    }
+    around->push_back(b.apb().read(kRegStatus, int64_t(b.now()) + 2));
+    around->push_back(b.apb().read(kRegStatus, int64_t(b.now()) + 4));
+  });
   run_to_frame(*bench, 10);
-  bench->run(2);
-  read_checked(*bench, kRegStatus, kStatusFramed | kStatusLockX | kStatusLockY,
-               "STATUS in frame 10");
+  bench->run(4);
+  require(around->size() == 2 && (*around)[0]->done && (*around)[1]->done,
+          "the reads around frame 10's frame start did not run");
+  require(((*around)[0]->rdata & kStatusPending) && !((*around)[1]->rdata & kStatusPending),
+          "PENDING reads " + std::to_string((*around)[0]->rdata & 1) + " and " +
+              std::to_string((*around)[1]->rdata & 1) +
+              " one and three cycles after the frame start, expected 1 and 0");
   note("a COMMIT one cycle after the frame start: that frame keeps the old set, PENDING stays 1");
+  note("PENDING reads 1 in the cycle after the next frame start and 0 from the one after");
 
   // two COMMITs in one frame: the second set applies and the epoch moves by 2
   run_to_frame(*bench, 12);
@@ -478,6 +494,51 @@ void test_correction_off_jump(const TestRun& run) {
       require(out.slip[0] && out.slip[1], "no event at the frame start that turns correction on");
     }
   }
+}
+
+// A slip declared on the frame start that turns correction back on: the
+// restart event at lane 0, then the slip's own event, limited to lane 0 too
+void test_restart_meets_slip(const TestRun& run) {
+  auto bench = make_bench(run);
+  Settings base;
+  base.f = 32;
+  commit_now(*bench, base);
+  Settings off = base;
+  off.corr_en = false;
+  commit_for_frame(*bench, off, 3);
+  commit_for_frame(*bench, base, 5);
+  // pilots of frame 4's last cycle sit on lanes 0 and 56: the jump turns the
+  // second, and the two of the next cycle make the third vote
+  const uint64_t restart = 3 + 5 * 32;
+  bench->channel().jump((restart - 1) * kLanes + 1, kPi / 2, 3);
+  bench->hold_input(false);
+  run_to_frame(*bench, 8);
+  settle(*bench);
+
+  report_stream(*bench);
+  require(bench->read_counter(kCntSlipX) == 1 && bench->read_counter(kCntSlipY) == 1,
+          "the jump was not counted as one slip per polarization");
+  for (const OutCycle& out : bench->outputs()) {
+    // the first acquisition's event lies in channel cycle 0
+    const uint64_t index = uint64_t(out.channel_index);
+    if (index == 0) continue;
+    const bool at_restart = index == restart;
+    require(out.slip[0] == at_restart && out.slip[1] == at_restart,
+            "out_slip_o is " + std::to_string(out.slip[0]) + std::to_string(out.slip[1]) +
+                " in the output of channel cycle " + std::to_string(index));
+    const int want = index == restart - 1 ? kLanes - 2 : 0;
+    for (int pol = 0; pol < kPols; pol++) {
+      require(out.turned_count(pol) == want, std::to_string(out.turned_count(pol)) +
+                                                 " data symbols a quarter turn off in the output "
+                                                 "of channel cycle " +
+                                                 std::to_string(index) + ", expected " +
+                                                 std::to_string(want));
+    }
+  }
+  note(
+      "the restart and the slip both start at lane 0 of the frame; only the %d data symbols after "
+      "the jump in the cycle before it are left turned",
+      kLanes - 2);
 }
 
 // Every in-service change at random: commits, jumps, framing faults, extreme
