@@ -266,8 +266,9 @@ void Bench::check_rules(const PinsIn& in, const PinsOut& got) {
     if (!got.out_valid && (got.out_frame_start || got.out_slip[0] || got.out_slip[1])) {
       fail(where() + ": out_frame_start_o or out_slip_o high without out_valid_o");
     }
-    if (datapath_reset && (got.out_lock[0] || got.out_lock[1])) {
-      fail(where() + ": out_lock_o high in the datapath reset");
+    const bool before_output = outputs_since_reset_ == 0 && !got.out_valid;
+    if ((datapath_reset || before_output) && (got.out_lock[0] || got.out_lock[1])) {
+      fail(where() + ": out_lock_o high before the first output after the datapath reset");
     }
     const bool due = !due_.empty() && due_.front().cycle == cycle_;
     if (got.out_valid != due) {
@@ -330,6 +331,10 @@ void Bench::record_output(const PinsOut& got, const InFlight& entry) {
     out.bypassed[size_t(pol)] = bypassed;
     out.zero[size_t(pol)] = zero;
     out.most_negative[size_t(pol)] = most_negative;
+    if (most_negative && !bypassed) {
+      fail(where() + ": a derotated output symbol of polarization " + (pol ? "Y" : "X") +
+           " holds -128");
+    }
   }
   outputs_.push_back(out);
   outputs_since_reset_++;

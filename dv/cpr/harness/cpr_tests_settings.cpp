@@ -557,7 +557,7 @@ void test_soak(const TestRun& run) {
   static const uint32_t kReadable[] = {
       kRegId,        kRegEst,       kRegFrame,  kRegStatus,   kRegEpoch, kRegActEst, kRegActCtrl,
       kRegIrqStatus, kRegIrqEnable, kRegCommit, kRegCntClear, 0x00C,     0x061};
-  const uint64_t end = 24000;
+  const uint64_t end = 60000;
   int actions[12] = {};
   while (bench->now() < end) {
     const int action = rng.range(0, 11);

@@ -42,9 +42,13 @@ CPR_TOP_TESTS := \
 	cpr_top_counter_latch cpr_top_counter_clear_race cpr_top_irq_clear_race \
 	cpr_top_soak
 
-TESTS += $(CPR_TOP_TESTS)
+# the soak again on its own seed, from a random initial state
+CPR_TOP_VARIANTS := cpr_top_soak_random_start
+CPR_TOP_ALL := $(CPR_TOP_TESTS) $(CPR_TOP_VARIANTS)
 
-.PHONY: cpr-harness-build cpr-harness-test cpr-harness-self $(CPR_TOP_TESTS)
+TESTS += $(CPR_TOP_ALL)
+
+.PHONY: cpr-harness-build cpr-harness-test cpr-harness-self $(CPR_TOP_ALL)
 
 # One Verilated build with assertions on, and a random two-state initial
 # state when a test asks for one. The stamp covers the design; a change to
@@ -79,10 +83,13 @@ cpr-harness-build: $(CPR_HARNESS_BIN)
 $(CPR_TOP_TESTS): %: $(CPR_HARNESS_BIN)
 	@$< +test=$@ +seed=$(CPR_HARNESS_SEED)
 
+cpr_top_soak_random_start: $(CPR_HARNESS_BIN)
+	@$< +test=cpr_top_soak +name=$@ +seed=2 +init=random
+
 cpr-harness-test:
 	@rm -rf $(CHECK_DIR)/cpr-harness
 	-@CHECK_KEEP_GOING=1 $(MAKE) --no-print-directory -k -f $(firstword $(MAKEFILE_LIST)) \
-	  $(addprefix cpr-harness-run-,$(CPR_TOP_TESTS))
+	  $(addprefix cpr-harness-run-,$(CPR_TOP_ALL))
 	@$(RUN_CHECK) --sum cpr-harness
 
 cpr-harness-run-%:
