@@ -1,4 +1,4 @@
-// Cycle-level bench: drives cyb_cpr and the model with the same pins and compares them
+// Bench that drives cyb_cpr and the model with the same pins and compares them
 
 #include "cpr_bench.h"
 

@@ -1,4 +1,4 @@
-// Cycle-level bench: drives cyb_cpr and the model with the same pins and compares them
+// Bench that drives cyb_cpr and the model with the same pins and compares them
 
 #ifndef CPR_BENCH_H
 #define CPR_BENCH_H
@@ -82,7 +82,7 @@ class Bench {
   bool datapath_in_reset(uint64_t ahead = 0) const;
   bool apb_in_reset(uint64_t ahead = 0) const;
 
-  // input: channel cycles in order, with random gaps or held off
+  // input of channel cycles in order, with random gaps or held off
   void set_gaps(double chance, int longest) {
     gap_chance_ = chance;
     gap_longest_ = longest;

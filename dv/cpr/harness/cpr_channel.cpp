@@ -27,7 +27,7 @@ int8_t clamp8(double value) {
   return int8_t(std::max(-128.0, std::min(127.0, rounded)));
 }
 
-// one PRBS step, x^15 + x^14 + 1: output r[14] ^ r[13], shifted in at the bottom
+// one step of the pilot PRBS x^15 + x^14 + 1
 int prbs_step(uint16_t& state) {
   const int out = ((state >> 14) ^ (state >> 13)) & 1;
   state = uint16_t(((state << 1) | out) & 0x7FFF);
@@ -201,7 +201,7 @@ SentCycle Channel::make() {
   SentCycle cycle;
   cycle.index = index;
 
-  // framing: boundaries every F cycles once frames begin
+  // frame boundaries
   bool boundary = false;
   if (frame_ < 0) {
     boundary = index >= uint64_t(config_.frames_after);

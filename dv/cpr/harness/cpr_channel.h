@@ -39,7 +39,7 @@ class Rng {
   double spare_ = 0.0;
 };
 
-// what the framer sends: F in cycles, P in symbols, and the PRBS seeds
+// the framer's F in cycles, P in symbols and PRBS seeds
 struct Framing {
   int f = 256;
   int p = 56;

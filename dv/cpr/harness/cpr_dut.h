@@ -1,4 +1,4 @@
-// The device under test behind the model's pin structs: cyb_cpr or a second model
+// cyb_cpr or a second model behind the model's pin structs
 
 #ifndef CPR_DUT_H
 #define CPR_DUT_H

@@ -1,5 +1,4 @@
-// Runs one top-level test: +test=NAME [+name=LABEL] [+seed=N] [+init=random] [+verbose=1]; +list
-// names them
+// Runner of one carrier recovery top-level test
 
 #include <chrono>
 #include <cstdio>

@@ -1,4 +1,4 @@
-// Top-level tests of cyb_cpr: the table and the helpers they share
+// Test table and shared helpers of the cyb_cpr top-level tests
 
 #ifndef CPR_TESTS_H
 #define CPR_TESTS_H
@@ -30,18 +30,18 @@ const std::vector<TestCase>& test_cases();
 
 void note(const char* format, ...);
 
-// a bench out of both resets with its input held; the channel defaults to
-// quiet_channel()
+// a bench out of both resets with its input held, on quiet_channel() unless
+// told otherwise
 std::unique_ptr<Bench> make_bench(const TestRun& run, const BenchOptions& options);
 std::unique_ptr<Bench> make_bench(const TestRun& run);
-// 25 dB, laser phase noise and a small frequency offset: no symbol errors
+// 25 dB with laser phase noise and a small frequency offset, so no symbol errors
 ChannelConfig quiet_channel();
 // the same at a fixed phase of 0.3 rad, so a derotated symbol never equals
 // its input, as it can when the estimate passes zero
 ChannelConfig steady_channel();
 
-// settings as the datapath sees them from channel frame `frame` on: shadow
-// writes and a COMMIT during the frame before
+// shadow writes and a COMMIT during the frame before channel frame `frame`,
+// so that frame takes the set
 void commit_for_frame(Bench& bench, const Settings& settings, int64_t frame);
 // settings committed before any frame start, for frame 0 on
 void commit_now(Bench& bench, const Settings& settings);
@@ -61,7 +61,7 @@ void check_throughput(const Bench& bench);
 // out_frame_start_o on exactly the channel's frame boundaries
 void check_frame_starts(const Bench& bench, const Select& select);
 // every output of the listed channel frames equals its input, and no other
-// does; needs steady_channel()
+// does. It needs steady_channel().
 void check_bypass_frames(const Bench& bench, const std::set<int64_t>& frames);
 // at most `limit` turned data symbols near each jump, a slip near each, and
 // none elsewhere after `from`

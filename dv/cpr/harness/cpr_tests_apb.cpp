@@ -247,7 +247,7 @@ void test_apb_errors(const TestRun& run) {
   }
   note("%zu read-only words give PSLVERR on write", read_only.size());
 
-  // EST: every V and T
+  // every V and T of EST
   uint32_t est = 0x00003412;
   int legal = 0;
   for (int v = 0; v < 16; v++) {
@@ -500,7 +500,7 @@ void test_reset_datapath(const TestRun& run) {
   report_stream(*bench);
 }
 
-// The APB reset alone, mid-stream: the datapath runs on, registers and
+// The APB reset alone, mid-stream. The datapath runs on, registers and
 // counters return to reset values, and a frame start whose next cycle lies in
 // the APB reset or later takes the reset set until the next COMMIT.
 void test_reset_apb(const TestRun& run) {

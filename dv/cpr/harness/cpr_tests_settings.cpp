@@ -1,4 +1,4 @@
-// Top-level tests of settings in service: commits, bypass, correction on and off, soak
+// Top-level tests of commits, settings in service, correction and bypass, and the soak
 
 #include <cmath>
 #include <map>
@@ -54,8 +54,8 @@ class CommitPlanner {
     }
     if (!bench.apb().idle()) return;
 
-    // the COMMIT's access phase is next cycle, so the first frame start taken
-    // from then on gets the set; wait while that one is already made
+    // The COMMIT's access phase is next cycle, so the first frame start taken
+    // from then on gets the set. We wait while that frame start is already made.
     const bool takes_now = bench.will_take(1);
     Channel& channel = bench.channel();
     if (channel.boundary_made_from(channel.next_index() + (takes_now ? 1 : 0))) return;
@@ -78,7 +78,7 @@ class CommitPlanner {
   bool verbose = false;
   const Settings& last() const { return last_; }
 
-  // channel frames that run in bypass, from `first_frame` to `last_frame`
+  // channel frames up to `last_frame` that run in bypass, from `start` on
   std::set<int64_t> bypass_frames(const Settings& start, int64_t last_frame) const {
     std::set<int64_t> frames;
     Settings current = start;
@@ -151,7 +151,7 @@ void test_commit_frame_start(const TestRun& run) {
   read_checked(*bench, kRegActSeedX, a.seed_x, "ACT_SEED_X");
   note("a COMMIT in the taken cycle of a frame start: that frame takes the new set, PENDING 0");
 
-  // frame 9 keeps A, as the COMMIT comes one cycle late; frame 10 takes B
+  // frame 9 keeps A because the COMMIT comes one cycle late, and frame 10 takes B
   Settings b = base;
   b.seed_x = 0x2222;
   b.seed_y = 0x3333;
@@ -187,7 +187,7 @@ void test_commit_frame_start(const TestRun& run) {
   note("a COMMIT one cycle after the frame start: that frame keeps the old set, PENDING stays 1");
   note("PENDING reads 1 in the cycle after the next frame start and 0 from the one after");
 
-  // two COMMITs in one frame: the second set applies and the epoch moves by 2
+  // two COMMITs in one frame
   run_to_frame(*bench, 12);
   Settings c = base;
   c.bypass = true;
@@ -430,7 +430,7 @@ void test_bypass_toggle(const TestRun& run) {
   check_frame_starts(*bench, all);
   require_no_turned(*bench, "frames out of bypass",
                     [&](const OutCycle& out) { return bypass_frames.count(out.frame) == 0; });
-  // correction turned on at a frame start: an event at its first symbol
+  // an event at the first symbol of each frame that turns correction on
   for (const OutCycle& out : bench->outputs()) {
     if (out.frame_cycle != 0 || corr_on_again.count(out.frame) == 0) continue;
     require(out.slip[0] && out.slip[1],
@@ -439,7 +439,7 @@ void test_bypass_toggle(const TestRun& run) {
   note("out_slip_o at each of the %zu frame starts that turn correction on", corr_on_again.size());
 }
 
-// With correction off a jump is counted once and raises SLIP once; turning
+// With correction off a jump is counted once and raises SLIP once. Turning
 // correction on at a frame start corrects the data from there.
 void test_correction_off_jump(const TestRun& run) {
   auto bench = make_bench(run);
@@ -496,8 +496,8 @@ void test_correction_off_jump(const TestRun& run) {
   }
 }
 
-// A slip declared on the frame start that turns correction back on: the
-// restart event at lane 0, then the slip's own event, limited to lane 0 too
+// A slip declared on the frame start that turns correction back on. The
+// restart event lies at lane 0, and the slip's own event is limited to lane 0 too.
 void test_restart_meets_slip(const TestRun& run) {
   auto bench = make_bench(run);
   Settings base;
@@ -507,8 +507,8 @@ void test_restart_meets_slip(const TestRun& run) {
   off.corr_en = false;
   commit_for_frame(*bench, off, 3);
   commit_for_frame(*bench, base, 5);
-  // pilots of frame 4's last cycle sit on lanes 0 and 56: the jump turns the
-  // second, and the two of the next cycle make the third vote
+  // The jump turns the pilot on lane 56 of frame 4's last cycle, and the two
+  // pilots of the next cycle make the third vote.
   const uint64_t restart = 3 + 5 * 32;
   bench->channel().jump((restart - 1) * kLanes + 1, kPi / 2, 3);
   bench->hold_input(false);
@@ -541,8 +541,8 @@ void test_restart_meets_slip(const TestRun& run) {
       kLanes - 2);
 }
 
-// Every in-service change at random: commits, jumps, framing faults, extreme
-// inputs, gaps and holds, each reset, and register traffic
+// Every in-service change at random (commits, jumps, framing faults, extreme
+// inputs, gaps and holds, each reset, and register traffic)
 void test_soak(const TestRun& run) {
   BenchOptions options;
   options.channel = quiet_channel();

@@ -1,4 +1,4 @@
-// Top-level tests of the symbol stream: rate, jumps, extreme inputs, framing and acquisition
+// Top-level tests of rate, jumps, extreme inputs, framing and acquisition
 
 #include <algorithm>
 #include <array>
@@ -15,7 +15,7 @@ constexpr double kPi = 3.14159265358979323846;
 
 bool all(const OutCycle&) { return true; }
 
-// every tick so far has left and the counts have landed; input held
+// holds the input once every tick so far has left and its counts have landed
 void settle(Bench& bench) {
   bench.flush();
   bench.hold_input(true);
@@ -103,7 +103,7 @@ void test_jump_pilot(const TestRun& run) {
       }
     }
   }
-  // channel frame 8 on runs at P = 224; its pilots sit on lane 0 of even fc
+  // from channel frame 8 on, P = 224 puts a pilot on lane 0 of every even fc
   Settings sparse = settings;
   sparse.p = 224;
   const int64_t sparse_frame = 8;
@@ -167,7 +167,7 @@ void test_jump_boundary(const TestRun& run) {
   check_jumps(*bench, jumps, 0);
 }
 
-// Two jumps within one detection span (V P symbols): each pair is followed by
+// Two jumps within one detection span of V P symbols. Each pair is followed by
 // a slip or a loss and relock, and the data after it are right.
 void test_jump_double(const TestRun& run) {
   auto bench = make_bench(run);
@@ -182,7 +182,7 @@ void test_jump_double(const TestRun& run) {
   };
   const Pair pairs[] = {
       {kPi / 2, kPi / 2, 56},                       // slips of 1 then 1, or one of 2
-      {kPi / 2, kPi, 56},                           // mixed votes: a loss of lock, then a relock
+      {kPi / 2, kPi, 56},                           // mixed votes, so a loss of lock and a relock
       {kPi / 2, -kPi / 2, 60},                      // back where it was
       {-kPi / 2, kPi, 100},    {kPi, kPi / 2, 30},  // both inside one cycle
       {kPi / 2, kPi / 2, 8},                        // both inside one sub-block
@@ -223,8 +223,9 @@ void test_jump_double(const TestRun& run) {
   require(losses >= 1 && acquisitions >= 2, "no loss of lock and relock among the pairs");
 }
 
-// Offsets of 1/256 and -1/512 cycles per symbol: a quarter turn every 4 and
-// every 8 sub-blocks, so the unwrapper steps up, then down, all the time.
+// Offsets of 1/256 and -1/512 cycles per symbol turn the phase a quarter turn
+// every 4 and every 8 sub-blocks, so the unwrapper steps up, then down, all
+// the time.
 void test_frequency_steps(const TestRun& run) {
   auto bench = make_bench(run);
   Settings settings;
@@ -257,8 +258,8 @@ void test_frequency_steps(const TestRun& run) {
   note("no slip counted");
 }
 
-// All-zero input gives estimate 0 and an all-zero output; the data after it
-// come out right once the detector has caught up.
+// All-zero input gives estimate 0 and an all-zero output, and the data after
+// it come out right once the detector has caught up.
 void test_zero_input(const TestRun& run) {
   auto bench = make_bench(run);
   Settings settings;
@@ -292,7 +293,7 @@ void test_zero_input(const TestRun& run) {
 }
 
 // Components at the rails, including -128, then 16QAM at three times the
-// level: no derotated output holds -128, and bypass passes the input as is.
+// level. No derotated output holds -128, and bypass passes the input as is.
 void test_saturated_input(const TestRun& run) {
   BenchOptions options;
   options.channel = steady_channel();
@@ -330,8 +331,8 @@ void test_saturated_input(const TestRun& run) {
        static_cast<unsigned long long>(rails));
 }
 
-// V = T = 1, P = 28 on all-zero input, then on random bytes: a declaration
-// in most cycles, so the event queue runs close to full.
+// V = T = 1, P = 28 on all-zero input, then on random bytes. A declaration in
+// most cycles keeps the event queue close to full.
 void test_zero_queue(const TestRun& run) {
   BenchOptions options;
   options.channel = quiet_channel();
@@ -469,8 +470,8 @@ void test_frame_stray(const TestRun& run) {
           "a slip followed a stray frame start");
 }
 
-// Framing moved twice: at the same F, and to a new F committed just before
-// the framer changes, which is followed within two frames.
+// Framing moved twice, at the same F and to a new F committed just before the
+// framer changes. The second move is followed within two frames.
 void test_frame_moved(const TestRun& run) {
   auto bench = make_bench(run);
   Settings settings;

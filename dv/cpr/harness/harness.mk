@@ -1,4 +1,4 @@
-# Top-level harness: cyb_cpr in Verilator against the carrier recovery model
+# Top-level harness of cyb_cpr in Verilator against the carrier recovery model
 #
 # Standalone: make -f dv/cpr/harness/harness.mk [cpr-harness-test|cpr-harness-self|cpr_top_<name>]
 # Paths are relative to the repository root.
@@ -51,8 +51,8 @@ TESTS += $(CPR_TOP_ALL)
 .PHONY: cpr-harness-build cpr-harness-test cpr-harness-self $(CPR_TOP_ALL)
 
 # One Verilated build with assertions on, and a random two-state initial
-# state when a test asks for one. The stamp covers the design; a change to
-# the harness alone recompiles the harness and relinks.
+# state when a test asks for one. The stamp covers the design, so a change
+# to the harness alone recompiles the harness and relinks.
 CPR_HARNESS_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 CPR_HARNESS_BIN := $(CPR_HARNESS_BUILD)/rtl/Vcyb_cpr_top
 
@@ -96,7 +96,7 @@ cpr-harness-run-%:
 	@$(RUN_CHECK) --expect --timeout 1800 cpr-harness $* -- \
 	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $*
 
-# Outside CI: every test with a second model in place of the design. It
+# Outside CI, every test runs with a second model in place of the design. It
 # checks the harness's own rules (latency, outcomes against the sent
 # symbols, register values) against the model, and needs no simulator.
 CPR_HARNESS_SELF := $(CPR_HARNESS_BUILD)/self/cpr_top_self
