@@ -279,6 +279,7 @@ const std::vector<TestCase>& test_cases() {
       {"cpr_top_bypass_toggle", test_bypass_toggle},
       {"cpr_top_correction_off_jump", test_correction_off_jump},
       {"cpr_top_restart_meets_slip", test_restart_meets_slip},
+      {"cpr_top_events_one_cycle", test_events_one_cycle},
       {"cpr_top_acquire_quadrants", test_acquire_quadrants},
       {"cpr_top_reset_datapath", test_reset_datapath},
       {"cpr_top_reset_apb", test_reset_apb},

@@ -99,6 +99,7 @@ void test_commit_random(const TestRun& run);
 void test_bypass_toggle(const TestRun& run);
 void test_correction_off_jump(const TestRun& run);
 void test_restart_meets_slip(const TestRun& run);
+void test_events_one_cycle(const TestRun& run);
 void test_soak(const TestRun& run);
 
 // register and reset tests

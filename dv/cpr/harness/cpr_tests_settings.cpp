@@ -541,6 +541,54 @@ void test_restart_meets_slip(const TestRun& run) {
       kLanes - 2);
 }
 
+// The specification's example of three events in one output cycle: with
+// P = 28 and V = T = 1, the restart at lane 0 of the frame that turns
+// correction on, a slip declared on that cycle from lane 57 and one declared
+// on the next cycle from lane 85. Two jumps inside the cycle set them up.
+void test_events_one_cycle(const TestRun& run) {
+  auto bench = make_bench(run);
+  Settings base;
+  base.f = 32;
+  base.p = 28;
+  base.v = 1;
+  base.t = 1;
+  commit_now(*bench, base);
+  Settings off = base;
+  off.corr_en = false;
+  commit_for_frame(*bench, off, 4);
+  commit_for_frame(*bench, base, 5);
+  const uint64_t restart = 3 + 5 * 32;
+  bench->channel().jump(restart * kLanes + 70, kPi / 2, 3);
+  bench->channel().jump(restart * kLanes + 100, kPi / 2, 3);
+  bench->hold_input(false);
+  run_to_frame(*bench, 8);
+  settle(*bench);
+
+  report_stream(*bench);
+  require(bench->read_counter(kCntSlipX) == 2 && bench->read_counter(kCntSlipY) == 2,
+          "the two jumps were not counted as two slips per polarization");
+  for (const OutCycle& out : bench->outputs()) {
+    const uint64_t index = uint64_t(out.channel_index);
+    if (index == 0) continue;
+    const bool here = index == restart;
+    require(out.slip[0] == here && out.slip[1] == here,
+            "out_slip_o is " + std::to_string(out.slip[0]) + std::to_string(out.slip[1]) +
+                " in the output of channel cycle " + std::to_string(index));
+    for (int pol = 0; pol < kPols; pol++) {
+      for (int lane = 0; lane < kLanes; lane++) {
+        // lanes 57 to 69 take the first slip before its jump, and lanes 85 to
+        // 99 the second one before its own
+        const bool want = here && ((lane >= 57 && lane < 70) || (lane >= 85 && lane < 100));
+        require(out.turned[size_t(pol)][size_t(lane)] == want,
+                "lane " + std::to_string(lane) + " of channel cycle " + std::to_string(index) +
+                    (want ? " is not" : " is") + " a quarter turn off on polarization " +
+                    (pol ? "Y" : "X"));
+      }
+    }
+  }
+  note("three events in one output cycle, each applied from its own lane");
+}
+
 // Every in-service change at random (commits, jumps, framing faults, extreme
 // inputs, gaps and holds, each reset, and register traffic)
 void test_soak(const TestRun& run) {
