@@ -286,6 +286,7 @@ const std::vector<TestCase>& test_cases() {
       {"cpr_top_apb_map", test_apb_map},
       {"cpr_top_apb_strobes", test_apb_strobes},
       {"cpr_top_apb_errors", test_apb_errors},
+      {"cpr_top_epoch_wrap", test_epoch_wrap},
       {"cpr_top_counter_latch", test_counter_latch},
       {"cpr_top_counter_clear_race", test_counter_clear_race},
       {"cpr_top_irq_clear_race", test_irq_clear_race},

@@ -106,6 +106,7 @@ void test_soak(const TestRun& run);
 void test_apb_map(const TestRun& run);
 void test_apb_strobes(const TestRun& run);
 void test_apb_errors(const TestRun& run);
+void test_epoch_wrap(const TestRun& run);
 void test_counter_latch(const TestRun& run);
 void test_counter_clear_race(const TestRun& run);
 void test_irq_clear_race(const TestRun& run);

@@ -289,6 +289,21 @@ void test_apb_errors(const TestRun& run) {
   settle(*bench);
 }
 
+// 65,537 COMMITs back to back: the epoch wraps to 1, and PENDING stays set
+void test_epoch_wrap(const TestRun& run) {
+  auto bench = make_bench(run);
+  const uint32_t commits = 65537;
+  for (uint32_t n = 0; n < commits; n++) {
+    bench->apb().write(kRegCommit, 1);
+    if (n % 1024 == 1023) bench->wait_apb();
+  }
+  bench->wait_apb();
+  require(bench->epoch() == 1, "the bench counted " + std::to_string(bench->epoch()) + " (test)");
+  expect_read(*bench, kRegEpoch, 1, "EPOCH after 65,537 COMMITs");
+  expect_read(*bench, kRegStatus, kStatusPending, "STATUS");
+  note("EPOCH wraps modulo 2^16");
+}
+
 // LO returns bits 31:0 and latches 47:32 for its own HI. A read that meets
 // an increment returns the value before it. The carry from bit 31 into the
 // latch is out of reach here: it needs 2^32 increments.
