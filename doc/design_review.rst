@@ -359,3 +359,171 @@ below by hand and in simulation, and found no fault.
        small size in a testbench that was not kept. Not tried at the
        plane's six writes and four reads.
      - ``make formal`` (window banks), ``make test``
+
+Review of the carrier recovery plan
+-----------------------------------
+
+The plan of the carrier phase recovery block (``cyb_cpr``) was reviewed
+before design work by a reviewer who had no part in it, and the plan was
+fixed. The specification (``doc/cpr_interface.rst``) states each fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 28 30
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - C1
+     - After a reset q restarts at 0, so in three cases out of four the
+       pilots give o != 0. Acquisition set c without an event, so every
+       symbol left a quarter turn off, with lock shown and no count. A
+       relock after a loss of lock failed the same way.
+     - High
+     - Acquisition and relock are events with a position, counted as
+       acquisitions. The detector's c_ref and the exit's c_out are kept
+       apart.
+     - ``cpr_top_acquire_quadrants`` (a datapath reset with the channel at
+       each quadrant, checked against the sent symbols) and
+       ``cpr_top_jump_double`` (two jumps in one detection span, then the
+       data checked after the relock), both against the model every cycle
+   * - C2
+     - One snapshot at frame start cannot serve units at different
+       depths. A bypass toggle, or P changed with a new seed, applied to
+       the end of the previous frame or split one frame between two sets.
+     - High
+     - One snapshot with its epoch, taken when the frame start enters and
+       carried down with it. Each depth switches when the frame start
+       reaches it. The top asserts that the set and epoch at every depth
+       change only at an accepted frame start.
+     - ``cpr_top_commit_random``, ``cpr_top_commit_frame_start``,
+       ``cpr_top_settings_midstream``, ``cpr_top_bypass_toggle`` and
+       ``cpr_top_soak``, bit-exact with the assertions on
+   * - C3
+     - With V = T = 1, P = 28 and all-zero input an event can be declared
+       every cycle and about 16 wait at once. A lost event leaves the exit
+       wrong for good, and two events can fall in one exit cycle.
+     - High
+     - A queue of QUEUE_DEPTH = 20 events per polarization with an
+       overflow assertion, and two lane boundaries per exit cycle.
+     - ``cpr_top_zero_queue`` (all-zero input at V = T = 1, P = 28) and
+       ``cpr_top_events_one_cycle``; the queue's own assertions in every
+       top-level test
+   * - C4
+     - A missing or misplaced frame start was invisible. The PRBS stops
+       matching and false slips rotate correct data at random.
+     - High
+     - Frame length F and a flywheel. Missing and unexpected frame starts
+       are counted and raise FRAMING. Framing moves only after two frame
+       starts agree, and the detector neither votes nor declares while
+       framing is in doubt.
+     - ``cpr_top_frame_missing``, ``cpr_top_frame_stray`` and
+       ``cpr_top_frame_moved``, each checked for no quarter-turn error on
+       the data
+   * - C5
+     - With correction off one slip was declared again every T pilots, so
+       the counter ran away and the interrupt stormed. Turning correction
+       on placed the correction from a cleared history.
+     - Medium
+     - c_ref follows every declaration with correction on or off. Turning
+       correction on at a frame start issues a restart that sets c_out to
+       c_ref.
+     - ``cpr_top_correction_off_jump`` (counted once, then correction
+       turned on) and ``cpr_top_restart_meets_slip``
+
+Review of the carrier recovery specification
+--------------------------------------------
+
+The specification and the split of the plan's pilot unit into
+``cyb_cpr_frame`` (flywheel and PRBS at the entry) and the detector were
+reviewed by a second reviewer before the units were merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 28 30
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - The correction-on event at frame start f took c_ref after a slip
+       declared on f and applied it from lane 0. With P = 28, V = T = 1 and
+       a jump at lane 70 of f, lanes 0 to 69 left a quarter turn off.
+     - High
+     - The frame start issues a restart at lane 0 with c_ref from before
+       f's declaration, and the declaration issues its own event. An output
+       cycle holds one restart and at most two other events.
+     - ``cpr_top_restart_meets_slip``, ``cpr_top_events_one_cycle`` and the
+       model's self-test (the specification's example of three events in
+       one cycle)
+   * - 2
+     - A candidate was matched against F of its own frame. After a commit
+       of a new F the framer's frame starts never agreed, and framing stayed
+       in doubt until a reset.
+     - High
+     - The candidate is matched against F of the active set as it was in
+       cycle c + 1 of its taken cycle.
+     - ``cpr_top_frame_moved`` (F committed before the framer changes); it
+       also found the model still on the old rule
+   * - 3
+     - The plan asserts the resets asynchronously, the specification
+       synchronizes both edges.
+     - Medium
+     - Both edges stay synchronized, as in the decoder (its second review,
+       case 2), and the specification states the cycles.
+     - ``cpr_top_reset_datapath`` and ``cpr_top_reset_apb``
+   * - 4
+     - A taken cycle followed by one reset cycle was both discarded and
+       shown in the output timing.
+     - Medium
+     - Such a cycle is no tick. It takes no snapshot and leaves PENDING
+       set.
+     - ``cpr_top_reset_datapath`` (a reset that swallows a frame start's
+       cycle c + 1) and the model's self-test
+   * - 5
+     - STATUS after an APB reset and PENDING in cycle c + 1 could be read
+       three ways.
+     - Medium
+     - STATUS.FRAMED and LOCK are copies taken at every edge, 0 in the first
+       cycle after the APB reset. PENDING clears at the edge that ends
+       c + 1.
+     - ``cpr_top_reset_apb``, ``cpr_top_commit_pending`` and
+       ``cpr_ctrl_unit``
+   * - 6
+     - "c_out equals c_ref whenever no event waits" is false for the three
+       ticks between a decision and its event.
+     - Low
+     - Restated for when every decision's events have applied. The model
+       checks it so.
+     - model check in every top-level test
+   * - 7
+     - The package's distance() squared a 5-bit value that some tools size
+       at 5 bits.
+     - Low
+     - The products are taken at integer width.
+     - ``cpr_model_test`` covers all 65,536 inputs of the metric; the
+       metric unit computes its squares without the function
+   * - 8
+     - The contract let an event leave before depth 16, which shifts its
+       position, and ``framed`` meant two things.
+     - Low
+     - Events leave at depth 16 exactly, and the framing report's bit means
+       confirmed.
+     - top-level tests against the model
+   * - 9
+     - Fewer than P symbols in error holds for isolated jumps only. Two
+       jumps in one span lose lock and relock later.
+     - Low
+     - Expected values of such cases come from the model.
+     - ``cpr_top_jump_double``; ``make cpr-measure`` counts isolated jumps
+   * - 10
+     - The delay line runs from depth 10 to 35, 25 stages (89.6 Kb), not
+       about 20.
+     - Low
+     - None. LAT_TICKS = 34 keeps two ticks beyond the reach of an event,
+       and the latency target holds.
+     - ``make synth-cyb_cpr_delay``
