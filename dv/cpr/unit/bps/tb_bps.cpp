@@ -239,8 +239,10 @@ struct Generator {
 class Bench {
  public:
   explicit Bench(VerilatedContext* context) : context_(context), top_(new Vtb_bps(context)) {
+    // The reset must fall after time zero to reach flip-flops that are only
+    // reset asynchronously.
     top_->clk_i = 0;
-    top_->rst_ni = 0;
+    top_->rst_ni = 1;
     top_->eval();
   }
   ~Bench() { top_->final(); }

@@ -654,8 +654,10 @@ Sym point_in(Rng& rng, int quad) {
 class Bench {
  public:
   explicit Bench(VerilatedContext* context) : context_(context), top_(new Vtb_pilot(context)) {
+    // The reset must fall after time zero to reach flip-flops that are only
+    // reset asynchronously.
     top_->clk_i = 0;
-    top_->rst_ni = 0;
+    top_->rst_ni = 1;
     top_->eval();
   }
   ~Bench() { top_->final(); }
