@@ -808,11 +808,13 @@ class Checker {
     return in;
   }
 
-  // A cycle before stream index 0 holds no frame, no pilot and no step, and
-  // the reset set.
+  // A cycle before stream index 0 holds no frame, no pilot and the reset
+  // set. Its steps are random, because no interval reaches before position 0.
   CycleIn before_stream() {
     CycleIn in;
     in.sign = int(rng_() & 0xFF);
+    in.up = int(rng_() & 0x7F);
+    in.down = int(rng_() & 0x7F);
     for (auto& y : in.pilot) y = {int(rng_() % 255) - 127, int(rng_() % 255) - 127};
     return in;
   }
