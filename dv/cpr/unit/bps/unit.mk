@@ -8,8 +8,8 @@ CPR_BPS_BUILD := $(BUILD_DIR)/cpr/unit/bps
 CPR_BPS_SIM := $(CPR_BPS_BUILD)/Vtb_bps
 CPR_BPS_RTL = $(addprefix $(RTL_DIR)/,cyb_cpr_pkg.sv cyb_cpr_metric.sv cyb_cpr_estimate.sv)
 CPR_BPS_SEED := 1
-CPR_BPS_RUNS := 3
-CPR_BPS_CYCLES := 1500
+CPR_BPS_RUNS := 4
+CPR_BPS_CYCLES := 5000
 
 # Helper modules of the units are found by name in $(RTL_DIR).
 $(CPR_BPS_SIM): $(CPR_BPS_RTL) $(wildcard $(RTL_DIR)/cyb_cpr_*.sv) $(CPR_BPS_SRC)/tb_bps.sv \

@@ -8,7 +8,7 @@ CPR_FRAME_BUILD := $(BUILD_DIR)/cpr/unit/frame
 CPR_FRAME_SIM := $(CPR_FRAME_BUILD)/Vtb_frame
 CPR_FRAME_RTL = $(addprefix $(RTL_DIR)/,cyb_cpr_pkg.sv cyb_clock_gate.sv cyb_cpr_frame.sv)
 CPR_FRAME_SEED := 1
-CPR_FRAME_RANDOM := 40
+CPR_FRAME_RANDOM := 100
 
 # Helper modules of the unit are found by name in $(RTL_DIR).
 $(CPR_FRAME_SIM): $(CPR_FRAME_RTL) $(wildcard $(RTL_DIR)/cyb_cpr_*.sv) $(CPR_FRAME_SRC)/tb_frame.sv \
