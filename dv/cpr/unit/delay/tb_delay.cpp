@@ -56,7 +56,9 @@ struct Cycle {
   bool bypass = false;
   bool frame_start = false;
   bool lock = false;
-  Event event;  // issued by this cycle's decision
+  bool restart = false;  // a restart at lane 0 of this cycle, issued first
+  int restart_value = 0;
+  Event event;  // the slip or acquisition event of this cycle's decision
 };
 
 struct Output {
@@ -65,14 +67,18 @@ struct Output {
   bool slip = false;
   bool lock = false;
   int events = 0;
+  bool restart = false;
 };
 
 // Exit model: each output cycle resolves the events whose positions lie in
 // it, in the order they were issued.
 std::vector<Output> exit_model(const std::vector<Cycle>& cycles) {
   std::map<long, std::vector<Event>> by_cycle;
-  for (const Cycle& c : cycles)
+  for (long n = 0; n < long(cycles.size()); n++) {
+    const Cycle& c = cycles[n];
+    if (c.restart) by_cycle[n].push_back({true, n * kLanes, c.restart_value});
     if (c.event.valid) by_cycle[c.event.pos / kLanes].push_back(c.event);
+  }
   std::vector<Output> out(cycles.size());
   int c_out = 0;
   for (long m = 0; m < long(cycles.size()); m++) {
@@ -89,7 +95,8 @@ std::vector<Output> exit_model(const std::vector<Cycle>& cycles) {
     o.frame_start = cycles[m].frame_start;
     o.slip = !events.empty();
     o.lock = cycles[m].lock;
-    o.events = int(events.size());
+    o.events = int(events.size()) - cycles[m].restart;
+    o.restart = cycles[m].restart;
   }
   return out;
 }
@@ -175,6 +182,14 @@ std::vector<Cycle> make_run(Generator& gen, int length, std::vector<Mode>& modes
     c.frame_start = gen.chance(0.1);
     for (Sym& x : c.stream) x = gen.sample(bypass);
 
+    // A restart lies at lane 0 of its own cycle and comes before the
+    // decision's own event, which it then limits.
+    if (gen.chance(mode == Mode::kPairs ? 0.3 : 0.04)) {
+      c.restart = true;
+      c.restart_value = gen.pick(4);
+      last_pos = n * kLanes;
+    }
+
     long floor_cycle = std::max<long>(n - kBackLimit, 0);
     int value = gen.pick(4);
     switch (mode) {
@@ -248,7 +263,9 @@ class Bench {
     top_->frame_start_i = frame_start;
   }
 
-  void drive_event(bool valid, int back, int lane, int value) {
+  void drive_event(bool valid, int back, int lane, int value, bool restart, int restart_value) {
+    top_->restart_i = restart;
+    top_->restart_value_i = uint8_t(restart_value);
     top_->event_valid_i = valid;
     top_->event_back_i = uint8_t(back);
     top_->event_lane_i = uint8_t(lane);
@@ -296,6 +313,7 @@ int peak_waiting(const std::vector<Cycle>& cycles) {
     for (long n = std::max<long>(0, t - kOutDepth); n <= t - kEventDepth; n++) {
       const Event& e = cycles[n].event;
       if (e.valid && e.pos / kLanes + kOutDepth > t) waiting++;
+      if (cycles[n].restart && n + kOutDepth > t) waiting++;
     }
     peak = std::max(peak, waiting);
   }
@@ -347,7 +365,8 @@ int main(int argc, char** argv) {
         Lanes junk;
         for (Sym& x : junk) x = gen.sample(true);
         bench.drive_stream(junk, gen.pick(2), gen.pick(2));
-        bench.drive_event(gen.pick(2), gen.pick(17), gen.pick(kLanes), gen.pick(4));
+        bench.drive_event(gen.pick(2), gen.pick(17), gen.pick(kLanes), gen.pick(4), gen.pick(2),
+                          gen.pick(4));
         bench.drive_lock(gen.pick(2));
         bench.settle();
         Vtb_delay& top = bench.top();
@@ -375,11 +394,14 @@ int main(int argc, char** argv) {
         long l = p - kDecideDepth;
         bench.drive_lock(l >= 0 ? cycles[l].lock : false);
         long d = p - kEventDepth;
+        bool restart = d >= 0 && cycles[d].restart;
+        int restart_value = restart ? cycles[d].restart_value : gen.pick(4);
         if (d >= 0 && cycles[d].event.valid) {
           const Event& e = cycles[d].event;
-          bench.drive_event(true, int(d - e.pos / kLanes), int(e.pos % kLanes), e.value);
+          bench.drive_event(true, int(d - e.pos / kLanes), int(e.pos % kLanes), e.value, restart,
+                            restart_value);
         } else {
-          bench.drive_event(false, gen.pick(17), gen.pick(kLanes), gen.pick(4));
+          bench.drive_event(false, gen.pick(17), gen.pick(kLanes), gen.pick(4), restart, restart_value);
         }
         bench.settle();
 
@@ -415,6 +437,8 @@ int main(int argc, char** argv) {
           if (bad) {
             Sym got = bench.out(first);
             std::string events;
+            if (cycles[m].restart)
+              events += " [restart value " + std::to_string(cycles[m].restart_value) + "]";
             for (long n = m; n <= std::min<long>(m + kBackLimit, length - 1); n++) {
               const Event& ev = cycles[n].event;
               if (!ev.valid || ev.pos / kLanes != m) continue;
@@ -433,6 +457,8 @@ int main(int argc, char** argv) {
             mismatch(text);
           }
           if (e.events == 2) tally.cover["two events in one output cycle"]++;
+          if (e.restart) tally.cover["restart"]++;
+          if (e.restart && e.events == 2) tally.cover["restart and two events in one output cycle"]++;
           if (e.slip && cycles[m].bypass) tally.cover["event in a bypass cycle"]++;
           if (cycles[m].bypass) tally.cover["bypass cycles"]++;
         }
@@ -452,6 +478,8 @@ int main(int argc, char** argv) {
   }
 
   const char* needs[] = {"two events in one output cycle",
+                         "restart",
+                         "restart and two events in one output cycle",
                          "event in a bypass cycle",
                          "bypass cycles",
                          "event back 0",

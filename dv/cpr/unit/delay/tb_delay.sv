@@ -12,6 +12,8 @@ module tb_delay
     input  logic [          BACK_W-1:0]     event_back_i,
     input  logic [          LANE_W-1:0]     event_lane_i,
     input  logic [          QUAD_W-1:0]     event_value_i,
+    input  logic                            restart_i,
+    input  logic [          QUAD_W-1:0]     restart_value_i,
     input  logic                            lock_i,
     output logic [LANES*2*SAMPLE_W-1:0]     out_o,
     output logic                            frame_start_o,
@@ -27,6 +29,8 @@ module tb_delay
     cpr_event.back  = event_back_i;
     cpr_event.lane  = event_lane_i;
     cpr_event.value = event_value_i;
+    cpr_event.restart = restart_i;
+    cpr_event.restart_value = restart_value_i;
   end
 
   cyb_cpr_delay u_delay (

@@ -122,8 +122,9 @@ class FrameRef {
         state_ = kDoubt;
         fc_++;
         candidate_ = true;
+        // the F that the candidate would have taken as a snapshot
         candidate_cycle_ = cycle_;
-        candidate_f_ = current_.f;
+        candidate_f_ = active.f;
       } else {
         fc_++;
         if (candidate_ && cycle_ - candidate_cycle_ >= candidate_f_) candidate_ = false;

@@ -117,6 +117,21 @@ std::vector<Run> make_runs(Rng& rng, int random_count) {
     add("F 1", b);
   }
 
+  // framing moved by a framer that changed F after a commit of the new F
+  {
+    Builder b(rng);
+    Settings s = b.random_settings();
+    s.f = 5;
+    b.commit(s);
+    b.next_fs = 1;
+    b.run(12);
+    s.f = 8;
+    b.commit(s);
+    b.move_frames(3);
+    b.run(30);
+    add("framing moved with a new F", b);
+  }
+
   // missing, stray and moved frame starts
   {
     Builder b(rng);
@@ -362,6 +377,9 @@ int main(int argc, char** argv) {
         if (e.info.accepted && n > 0 && expected[n - 1].state == FrameRef::kDoubt && e.info.boundary &&
             expected[n - 1].fc != expected[n - 1].settings.f - 1)
           cover["framing moved"]++;
+        if (e.info.accepted && n > 0 && expected[n - 1].state == FrameRef::kDoubt && e.info.boundary &&
+            expected[n - 1].fc != expected[n - 1].settings.f - 1 && e.settings.f != expected[n - 1].settings.f)
+          cover["framing moved with a new F"]++;
         if (e.info.accepted && n > 0 && !(expected[n - 1].settings == e.settings)) cover["set changed by a snapshot"]++;
         if (e.info.pilot) cover["pilots at P " + std::to_string(pilot_period(e.settings.psel))]++;
         if (e.settings.f == 1 && e.info.accepted) cover["F 1"]++;
@@ -370,7 +388,8 @@ int main(int argc, char** argv) {
     }
   }
 
-  const char* needs[] = {"accepted", "missing", "unexpected", "framing moved", "set changed by a snapshot",
+  const char* needs[] = {"accepted", "missing", "unexpected", "framing moved", "framing moved with a new F",
+                         "set changed by a snapshot",
                          "pilots at P 28", "pilots at P 56", "pilots at P 112", "pilots at P 224",
                          "F 1", "take after hold cycles", "resets in mid-stream"};
   for (const char* need : needs) {

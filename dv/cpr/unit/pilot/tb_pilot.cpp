@@ -84,6 +84,8 @@ struct Decision {
   bool event = false;
   long pos = 0;
   int value = 0;
+  bool restart = false;
+  int restart_value = 0;
 
   // for the cover points and the failure reports
   int k = -1;
@@ -141,6 +143,18 @@ class Detector {
       }
     }
 
+    // Correction turned on at a frame start: a restart at lane 0 with c_ref
+    // before this cycle's declaration. It is the previous event of the
+    // declaration's own event.
+    if (in.info.accepted && in.settings.corr_en && !previous_corr_en_) {
+      d.restart = true;
+      d.restart_value = c_ref_;
+      d.corr_on = true;
+      has_event_ = true;
+      last_event_ = long(kLanes) * n;
+    }
+    previous_corr_en_ = in.settings.corr_en;
+
     bool declared_with_event = false;
     long start = 0;
     if (in.info.votes && !fresh.empty()) {
@@ -197,23 +211,14 @@ class Detector {
       }
     }
 
-    // events: the correction-on frame start takes the place of the
-    // declaration's own event
-    if (in.info.accepted && in.settings.corr_en && !previous_corr_en_) {
-      d.corr_on = true;
-      d.event = true;
-      d.pos = long(kLanes) * n;
-    } else if (declared_with_event) {
+    if (declared_with_event) {
       d.event = true;
       d.pos = start;
-    }
-    if (d.event) {
       d.value = c_ref_;
       if (has_event_ && d.pos < last_event_) std::printf("reference: events out of order\n");
       has_event_ = true;
       last_event_ = d.pos;
     }
-    previous_corr_en_ = in.settings.corr_en;
     d.lock = locked_;
     return d;
   }
@@ -856,7 +861,7 @@ class Checker {
     Vtb_pilot& top = bench.top();
     char text[256];
     if (n < 0) {
-      if (top.event_valid_o) {
+      if (top.event_valid_o || top.restart_o) {
         Expected e;
         e.cycle = n;
         report_case(run, e, "event for a cycle before stream index 0");
@@ -866,17 +871,19 @@ class Checker {
     const Decision& d = expected[n].decision;
     long back = d.event ? n - d.pos / kLanes : 0;
     long lane = d.event ? d.pos % kLanes : 0;
-    bool ok = top.event_valid_o == d.event;
+    bool ok = top.event_valid_o == d.event && top.restart_o == d.restart;
     if (ok && d.event)
       ok = top.event_back_o == back && top.event_lane_o == lane && top.event_value_o == d.value;
+    if (ok && d.restart) ok = top.restart_value_o == d.restart_value;
     if (ok) return;
     std::snprintf(text, sizeof text,
-                  "event expected valid %d back %ld lane %ld value %d (position %ld, %s%s), "
-                  "got valid %d back %d lane %d value %d",
+                  "event expected valid %d back %ld lane %ld value %d (position %ld, %s%s) restart %d "
+                  "value %d, got valid %d back %d lane %d value %d restart %d value %d",
                   d.event, back, lane, d.value, d.pos,
-                  d.corr_on ? "correction on" : (d.slip ? "slip" : (d.acq ? "acquisition" : "none")),
-                  d.rule.empty() ? "" : (", rule " + d.rule).c_str(), top.event_valid_o,
-                  top.event_back_o, top.event_lane_o, top.event_value_o);
+                  d.slip ? "slip" : (d.acq ? "acquisition" : "none"),
+                  d.rule.empty() ? "" : (", rule " + d.rule).c_str(), d.restart, d.restart_value,
+                  top.event_valid_o, top.event_back_o, top.event_lane_o, top.event_value_o,
+                  top.restart_o, top.restart_value_o);
     report_case(run, expected[n], text);
   }
 
@@ -891,8 +898,10 @@ class Checker {
     if (d.first && e.cycle > kBackLimit) cover["first acquisition after cycle 16"]++;
     if (d.limited_back) cover["start limited by n - 16"]++;
     if (d.limited_event) cover["start limited by the previous event"]++;
-    if (d.corr_on) cover["correction-on event"]++;
+    if (d.corr_on) cover["restart event"]++;
     if (d.corr_on && (d.slip || d.acq)) cover["declaration on a correction-on frame start"]++;
+    if (d.corr_on && d.event && d.pos == long(kLanes) * e.cycle)
+      cover["declaration's event limited by its own restart"]++;
     if ((d.slip || d.acq) && !e.corr_en) cover["declaration with correction off"]++;
     if (d.slip || d.acq || d.loss) {
       cover["declaration at V " + std::to_string(e.v) + " T " + std::to_string(e.t)]++;
@@ -948,7 +957,8 @@ int main(int argc, char** argv) {
       "rule after-a-step", "rule after-a", "rule a-newest", "rule oldest-step",
       "rule oldest-start", "first acquisition before cycle 16",
       "first acquisition after cycle 16", "start limited by n - 16",
-      "start limited by the previous event", "correction-on event",
+      "start limited by the previous event", "restart event",
+      "declaration's event limited by its own restart",
       "declaration on a correction-on frame start", "declaration with correction off",
       "pilots in cycles that do not vote", "event 16 cycles back", "event in its own cycle",
       "four pilots in a cycle"};

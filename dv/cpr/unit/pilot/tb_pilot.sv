@@ -34,7 +34,9 @@ module tb_pilot
     output logic                         event_valid_o,
     output logic [           BACK_W-1:0] event_back_o,
     output logic [           LANE_W-1:0] event_lane_o,
-    output logic [           QUAD_W-1:0] event_value_o
+    output logic [           QUAD_W-1:0] event_value_o,
+    output logic                         restart_o,
+    output logic [           QUAD_W-1:0] restart_value_o
 );
 
   frame_info_t            info;
@@ -95,5 +97,7 @@ module tb_pilot
   assign event_back_o  = cpr_event.back;
   assign event_lane_o  = cpr_event.lane;
   assign event_value_o = cpr_event.value;
+  assign restart_o       = cpr_event.restart;
+  assign restart_value_o = cpr_event.restart_value;
 
 endmodule
