@@ -183,8 +183,10 @@ std::vector<Cycle> make_run(Generator& gen, int length, std::vector<Mode>& modes
     for (Sym& x : c.stream) x = gen.sample(bypass);
 
     // A restart lies at lane 0 of its own cycle and comes before the
-    // decision's own event, which it then limits.
-    if (gen.chance(mode == Mode::kPairs ? 0.3 : 0.04)) {
+    // decision's own event, which it then limits. Restarts are never on
+    // consecutive cycles, because the cycle before one has correction off.
+    bool restart_allowed = n == 0 || !cycles[n - 1].restart;
+    if (restart_allowed && gen.chance(mode == Mode::kPairs ? 0.3 : 0.04)) {
       c.restart = true;
       c.restart_value = gen.pick(4);
       last_pos = n * kLanes;
@@ -303,7 +305,8 @@ class Bench {
   std::unique_ptr<Vtb_delay> top_;
 };
 
-// largest number of events issued and not yet at the exit, at any edge
+// largest number of slip and acquisition events issued and not yet at the
+// exit, at any edge
 int peak_waiting(const std::vector<Cycle>& cycles) {
   int peak = 0;
   for (long t = 0; t < long(cycles.size()); t++) {
@@ -313,7 +316,6 @@ int peak_waiting(const std::vector<Cycle>& cycles) {
     for (long n = std::max<long>(0, t - kOutDepth); n <= t - kEventDepth; n++) {
       const Event& e = cycles[n].event;
       if (e.valid && e.pos / kLanes + kOutDepth > t) waiting++;
-      if (cycles[n].restart && n + kOutDepth > t) waiting++;
     }
     peak = std::max(peak, waiting);
   }

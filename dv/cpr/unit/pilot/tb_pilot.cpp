@@ -391,7 +391,11 @@ std::vector<std::pair<int, int>> vote_pairs() {
 
 std::vector<Run> directed_runs(Rng& rng) {
   std::vector<Run> runs;
-  auto add = [&runs](const std::string& name, Builder& b) { runs.push_back({name, b.cycles}); };
+  // Every case runs on long enough for its last decision to leave.
+  auto add = [&runs](const std::string& name, Builder& b) {
+    b.run(kEventDepth + 2);
+    runs.push_back({name, b.cycles});
+  };
 
   // acquisition of each k, early and late in the stream
   for (int k = 0; k < 4; k++) {
@@ -484,9 +488,9 @@ std::vector<Run> directed_runs(Rng& rng) {
     Builder b(rng);
     b.active = make_settings(1, 4, 3, 20, true);
     b.frames_from(1);
-    b.run(23);
+    b.run(41);
     b.skip_frame_start();
-    b.run(6);
+    b.run(4);
     b.channel = 1;
     b.run(30);
     add("start limited by n - 16", b);
@@ -515,6 +519,23 @@ std::vector<Run> directed_runs(Rng& rng) {
     b.jump(1, 0, false);
     b.run(12);
     add("start limited by the correction-on event", b);
+  }
+
+  // At P = 28 and V = T = 1 a slip on the restart's cycle f starts at lane
+  // 57 of f, and a slip on f + 1 at lane 85 of f, so cycle f holds three
+  // boundaries.
+  {
+    Builder b(rng);
+    b.active = make_settings(0, 1, 1, 4, false);
+    b.frames_from(2);
+    b.run(7);
+    b.active.corr_en = true;
+    b.run(3);
+    b.with({0, 0, 0, 1});
+    b.with({2, 2, 2, 2});
+    b.channel = 2;
+    b.run(6);
+    add("restart and two slips in one cycle", b);
   }
 
   // correction off throughout, then on
@@ -631,6 +652,7 @@ std::vector<Run> random_runs(Rng& rng, int count) {
       }
       b.run(1 + b.pick(12));
     }
+    b.run(kEventDepth + 2);
     runs.push_back({"random " + std::to_string(r), b.cycles});
   }
   return runs;
@@ -734,6 +756,7 @@ class Checker {
   explicit Checker(Rng& rng) : rng_(rng) {}
 
   long mismatches = 0;
+  bool verbose = false;
   std::map<std::string, long> cover;
 
   // Runs one case after a reset. Cycles whose results leave after the end of
@@ -796,6 +819,30 @@ class Checker {
       bench.edge();
     }
     for (long n = 0; n + kEventDepth < periods; n++) tally(expected[n]);
+    if (verbose) {
+      for (long n = 0; n + kEventDepth < periods; n++) {
+        const Decision& d = expected[n].decision;
+        if (!(d.slip || d.acq || d.loss || d.restart)) continue;
+        std::printf("%s: cycle %ld %s k %d%s%s", run.name.c_str(), n,
+                    d.slip ? "slip" : (d.acq ? "acquisition" : (d.loss ? "loss" : "restart only")), d.k,
+                    d.rule.empty() ? "" : (" rule " + d.rule).c_str(), d.restart ? " restart" : "");
+        if (d.event) std::printf(" event back %ld lane %ld value %d", n - d.pos / kLanes, d.pos % kLanes, d.value);
+        std::printf("\n");
+      }
+    }
+
+    // boundaries that fall in one cycle
+    std::map<long, std::pair<int, int>> in_cycle;  // restarts, other events
+    for (long n = 0; n + kEventDepth < periods; n++) {
+      const Decision& d = expected[n].decision;
+      if (d.restart) in_cycle[n].first++;
+      if (d.event) in_cycle[d.pos / kLanes].second++;
+    }
+    for (const auto& [cycle, count] : in_cycle) {
+      if (count.second == 2) cover["two events in one cycle"]++;
+      if (count.first == 1 && count.second == 2) cover["restart and two events in one cycle"]++;
+      if (count.second > 2) std::printf("reference: more than two events in cycle %ld\n", cycle);
+    }
   }
 
  private:
@@ -921,11 +968,13 @@ int main(int argc, char** argv) {
   std::string name = "cpr_unit_pilot";
   uint64_t seed = 1;
   int random_count = 40;
+  bool verbose = false;
   for (int i = 1; i + 1 < argc; i++) {
     std::string arg = argv[i];
     if (arg == "--name") name = argv[++i];
     else if (arg == "--seed") seed = std::strtoull(argv[++i], nullptr, 0);
     else if (arg == "--random") random_count = std::atoi(argv[++i]);
+    else if (arg == "--verbose") verbose = std::atoi(argv[++i]) != 0;
   }
 
   std::unique_ptr<VerilatedContext> context(new VerilatedContext);
@@ -935,6 +984,7 @@ int main(int argc, char** argv) {
   Rng rng(seed);
   bool pass = true;
   Checker checker(rng);
+  checker.verbose = verbose;
   {
     Bench bench(context.get());
     std::vector<Run> runs = directed_runs(rng);
@@ -958,7 +1008,8 @@ int main(int argc, char** argv) {
       "rule oldest-start", "first acquisition before cycle 16",
       "first acquisition after cycle 16", "start limited by n - 16",
       "start limited by the previous event", "restart event",
-      "declaration's event limited by its own restart",
+      "declaration's event limited by its own restart", "two events in one cycle",
+      "restart and two events in one cycle",
       "declaration on a correction-on frame start", "declaration with correction off",
       "pilots in cycles that do not vote", "event 16 cycles back", "event in its own cycle",
       "four pilots in a cycle"};
