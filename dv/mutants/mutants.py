@@ -69,6 +69,19 @@ SHARES = {
     "egress": (1, 2),
 }
 
+# The carrier recovery top has 30 rows of its own, half in control logic
+SHARES.update(
+    {
+        "cpr_metric": (1, 3),
+        "cpr_estimate": (2, 3),
+        "cpr_rotate": (1, 2),
+        "cpr_frame": (3, 1),
+        "cpr_pilot": (3, 2),
+        "cpr_delay": (2, 2),
+        "cpr_ctrl": (3, 2),
+    }
+)
+
 # Files of each unit. The ring and the pass sequencer count with the ingress,
 # and the soft stage's wrapper, which gates the write-back, with the selector.
 UNIT_FILES = {
@@ -96,6 +109,13 @@ UNIT_FILES = {
     "hiho": ["cyb_hiho.sv"],
     "ctrl": ["cyb_ctrl.sv"],
     "egress": ["cyb_egress.sv"],
+    "cpr_metric": ["cyb_cpr_metric.sv"],
+    "cpr_estimate": ["cyb_cpr_estimate.sv"],
+    "cpr_rotate": ["cyb_cpr_rotate.sv"],
+    "cpr_frame": ["cyb_cpr_frame.sv"],
+    "cpr_pilot": ["cyb_cpr_pilot.sv"],
+    "cpr_delay": ["cyb_cpr_delay.sv", "cyb_cpr_queue.sv"],
+    "cpr_ctrl": ["cyb_cpr_ctrl.sv"],
 }
 
 # Test that should catch a fault in each file, the cheapest one that builds it
@@ -473,7 +493,8 @@ def locate(lines, row):
 def builds(work, row):
     """The mutated design still elaborates, checked by a second front end."""
     rtl = work / "rtl"
-    packages = [str(rtl / name) for name in ("cyb_pkg.sv", "cyb_pattern_pkg.sv", "cyb_window_pkg.sv")]
+    names = ("cyb_pkg.sv", "cyb_pattern_pkg.sv", "cyb_window_pkg.sv", "cyb_cpr_pkg.sv")
+    packages = [str(rtl / name) for name in names]
     top = pathlib.Path(row["file"]).stem
     command = ["slang", "-q", "-I", str(rtl), *packages, str(work / row["file"]), "-y", str(rtl)]
     command += ["--libext", ".sv", "--top", top]

@@ -1,4 +1,4 @@
-// Unit testbench top of the frame flywheel, with the tick clock gated by the advance
+// Unit testbench top of the frame flywheel, with the tick clock gated as in the top
 
 module tb_frame
   import cyb_cpr_pkg::*;
@@ -47,9 +47,15 @@ module tb_frame
   frame_info_t   info;
   frame_report_t report;
 
+  // As in the top, the reset holds the gate open, so the flywheel's flops
+  // see clock edges while they are reset.
+  logic          tick_en;
+
+  assign tick_en = adv_i || !rst_ni;
+
   cyb_clock_gate u_tick_gate (
       .clk_i,
-      .en_i     (adv_i),
+      .en_i     (tick_en),
       .test_en_i(1'b0),
       .clk_o    (tick_clk)
   );
@@ -67,17 +73,17 @@ module tb_frame
   end
 
   cyb_cpr_frame u_frame (
-      .clk_i        (tick_clk),
+      .clk_i     (tick_clk),
       .rst_ni,
       .adv_i,
       .frame_start_i,
-      .active_i     (active),
+      .active_i  (active),
       .epoch_i,
       .take_o,
-      .settings_o   (settings),
+      .settings_o(settings),
       .epoch_o,
-      .info_o       (info),
-      .report_o     (report)
+      .info_o    (info),
+      .report_o  (report)
   );
 
   assign k_o                 = settings.k;
