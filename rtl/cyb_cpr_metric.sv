@@ -114,8 +114,19 @@ module cyb_cpr_metric
   // Assertions
 
 `ifndef SYNTHESIS
-  // The block has no reset, so a sum is checked only when the symbols it
-  // came from were known. Its registers hold X from power-up until then.
+  // The data registers have no reset and start at any value, so a stage is
+  // checked only once it has been loaded since the reset, and in four-state
+  // runs only when the symbols it came from were known.
+  logic [1:0] loaded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loaded_q <= '0;
+    end else if (loaded_q != 2'(METRIC_DEPTH)) begin
+      loaded_q <= loaded_q + 1'b1;
+    end
+  end
+
   logic group_in_range;
   logic sum_in_range;
   logic sum_zero;
@@ -137,9 +148,12 @@ module cyb_cpr_metric
   end
 `endif
 
-  `CYB_ASSERT(GroupInRange, !$isunknown($past(sym_i, 2)) |-> group_in_range, clk_i, rst_ni)
-  `CYB_ASSERT(SumInRange, !$isunknown($past(sym_i, 3)) |-> sum_in_range, clk_i, rst_ni)
-  `CYB_ASSERT(SumKnown, !$isunknown($past(sym_i, 3)) |-> !$isunknown(sum_q), clk_i, rst_ni)
+  `CYB_ASSERT(GroupInRange, loaded_q >= 2'd2 && !$isunknown($past(sym_i, 2)) |-> group_in_range,
+              clk_i, rst_ni)
+  `CYB_ASSERT(SumInRange, loaded_q == 2'(METRIC_DEPTH) && !$isunknown($past(sym_i, 3))
+                          |-> sum_in_range, clk_i, rst_ni)
+  `CYB_ASSERT(SumKnown, loaded_q == 2'(METRIC_DEPTH) && !$isunknown($past(sym_i, 3))
+                        |-> !$isunknown(sum_q), clk_i, rst_ni)
   `CYB_COVER(SumZero, sum_zero, clk_i, rst_ni)
   `CYB_COVER(SumFull, sum_full, clk_i, rst_ni)
 
