@@ -145,6 +145,14 @@ FILE_TESTS = {
     "cyb_window_soft.sv": "top_window_set",
     "cyb_window_hard.sv": "top_window_set",
     "cyb_window_last.sv": "top_window_set",
+    "cyb_cpr_metric.sv": "cpr_unit_bps",
+    "cyb_cpr_estimate.sv": "cpr_unit_bps",
+    "cyb_cpr_rotate.sv": "cpr_top_full_rate",
+    "cyb_cpr_frame.sv": "cpr_unit_frame",
+    "cyb_cpr_pilot.sv": "cpr_unit_pilot",
+    "cyb_cpr_delay.sv": "cpr_unit_delay",
+    "cyb_cpr_queue.sv": "cpr_unit_delay",
+    "cyb_cpr_ctrl.sv": "cpr_ctrl_unit",
 }
 
 # A line is control logic when it decides, enables or counts
