@@ -292,13 +292,11 @@ $(eval $(call outside_ci,formal,FORMAL_RUNS))
 #   cyb_select_codeword: LANES=2 of 93
 #   window store: one bank of a soft array (cyb_window_store_bank), one
 #     write and one read port, NUM_BUFS=1 of 2, WIDTH=864
-#   cyb_hiho: not laid out. Its lanes are cyb_bch_lane, laid out whole, and
-#     its syndrome blocks are plain logic with no register. The rest is a
-#     delay line of 9 x 12 x 432 flip-flops with the guard and flip mask,
-#     far past 40,000 cells, with no parameter that shrinks it.
+#   cyb_lrp_codeword, cyb_hiho: whole, although they have 160,778 and
+#     326,388 cells, because neither has a parameter that shrinks it
 
 PNR_UNITS := cyb_ctrl cyb_desc_ring cyb_bch_lane cyb_egress cyb_select_codeword \
-	cyb_window_store_bank cyb_ingress
+	cyb_window_store_bank cyb_ingress cyb_lrp_codeword cyb_hiho
 PNR_DIR := $(FLOW_DIR)/pnr
 PNR_CONFIG := syn/pnr/config.mk
 PNR_CORES ?= 4
@@ -337,6 +335,14 @@ PNR_DENSE_PINS_cyb_select_codeword := 1
 PNR_UTILIZATION_cyb_ingress := 4
 PNR_DENSE_PINS_cyb_ingress := 1
 
+# The LRP slice (5,191 inputs, 2,988 outputs) and the hard stage (5,272
+# inputs, 10,466 outputs) take a pin on every track, and the flow may run
+# past the default time-out on either.
+PNR_DENSE_PINS_cyb_lrp_codeword := 1
+PNR_DENSE_PINS_cyb_hiho := 1
+PNR_TIMEOUT_cyb_lrp_codeword := 14400
+PNR_TIMEOUT_cyb_hiho := 21600
+
 # Each unit's checks form a group of their own, so make pnr-<unit> stands
 # alone and make pnr sums them all.
 pnr:
@@ -367,7 +373,7 @@ pnr-$(1):
 	@mkdir -p $(PNR_DIR)/$(1)/synth $(PNR_DIR)/$(1)/layout
 	@CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(SYNTH_TIMEOUT) pnr-$(1) synth-$(1) -- \
 	  $$(call pnr_synth_command,$(1),$(PNR_DIR)/$(1)/synth)
-	@CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(PNR_TIMEOUT) pnr-$(1) layout-$(1) -- \
+	@CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(or $(PNR_TIMEOUT_$(1)),$(PNR_TIMEOUT)) pnr-$(1) layout-$(1) -- \
 	  $$(call layout_command,$(1),$(PNR_DIR)/$(1)/synth/$(1).v,$(PNR_DIR)/$(1)/layout)
 	@CHECK_KEEP_GOING=1 $(RUN_CHECK) pnr-$(1) signoff-$(1) -- \
 	  $$(call layout_check_command,$(1),$(PNR_DIR)/$(1))

@@ -182,8 +182,8 @@ architecture's 6.44 Mb.
 
 Layout at 480 MHz under the stock OpenROAD-flow-scripts on ASAP7, from one
 config and SDC in `syn/pnr/` (`make pnr`, one unit with `make pnr-<unit>`).
-Units up to 40,000 cells are laid out whole, and so is the ingress, which
-has no size parameter. The selector slice is laid out with two lanes
+Units up to 40,000 cells are laid out whole, and so are the ingress, the
+LRP slice and the hard stage, which have no size parameter. The selector slice is laid out with two lanes
 (`LANES=2`), so its full-size timing rests on `make synth`, and the window
 by one soft bank with one buffer of 864-bit tiles. Port delays count from
 the clock's arrival at one of the unit's own registers at each corner, with
@@ -200,6 +200,13 @@ the flow adds. Every row was laid out again on the RTL of this release.
 | `cyb_ingress` | whole | 129,121 | +763.0 / 0 | +11.0 / 0 | +807.1 / 0 | +7.1 / 0 | 0 | 0 | proved |
 | `cyb_select_codeword` | `LANES=2` | 58,863 | +374.1 / 0 | +7.1 / 0 | +928.1 / 0 | +6.5 / 0 | 0 | 0 | proved |
 | `cyb_window_store_bank` | 1 write 1 read, one buffer | 29,177 | +251.3 / 0 | +11.8 / 0 | +551.5 / 0 | +10.7 / 0 | 0 | 0 | proved, clock gates read as enables |
+| `cyb_lrp_codeword` | whole | 175,933 | +241.3 / 0 | +35.3 / 0 | +853.9 / 0 | +10.1 / 0 | 0 | 0 | proved |
+| `cyb_hiho` | whole | 361,965 | +280.0 / 0 | +18.9 / 0 | +937.0 / 0 | +7.8 / 0 | 0 | 0 | proved |
+
+The LRP slice and the hard stage were laid out with `PNR_CORES=2` on the
+shared machine. The layout took 5.5 and 11 minutes, and the largest resident
+set of the run was 3.5 GB and 7.3 GB, both in the equivalence proof (2.5 GB
+and 4.5 GB in layout).
 
 The egress counts corrected bits per row as the group enters its read
 register. Counted over the whole group in one sum, its equivalence proof
@@ -284,10 +291,8 @@ Each line is a missed target, a failing test or a part not yet built.
   and in the hard stage the lane's stage 4, which meets by 67.5 ps when the
   lane is synthesized alone. Moving logic between the lane's stages only
   moved the hard stage's negative paths.
-- Not laid out: `cyb_hiho`, whose lanes are laid out as `cyb_bch_lane` and
-  whose rest is 326,000 cells with no parameter that reduces them;
-  `cyb_lrp_codeword` (160,778 cells); the window parts other than one soft
-  bank with one buffer; the soft stage and the top.
+- Not laid out: the selector slice at 93 lanes, the window parts other
+  than one soft bank with one buffer, the soft stage and the top.
 - The full-size set stays outside CI, because its build alone takes 18
   minutes.
 - No synthesized netlist of the top has run a top-level test. The top at
