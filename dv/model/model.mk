@@ -86,11 +86,21 @@ model-galois: $(MODEL_BUILD)/code_check
 	$(call model_check,$@,{ $(MODEL_PYTHON_CMD); \
 	  $$py $(MODEL_PYDIR)/check_bch_galois.py --driver $(MODEL_BUILD)/code_check; })
 
-# correction measurements, outside CI
+# correction measurements, outside CI; CORRECTION_ONLY names groups to run alone
+CORRECTION_ONLY ?=
+
 model-correction: $(MODEL_BUILD)/cyb_run
 	@$(MODEL_PYTHON_CMD); $$py $(MODEL_PYDIR)/run_correction.py --runner $(MODEL_BUILD)/cyb_run \
 	  --gen $(MODEL_PYDIR)/gen_llr.py --jobs $(MODEL_JOBS) --out $(MODEL_BUILD)/correction \
-	  --report $(MODEL_BUILD)/correction_report.txt
+	  --report $(MODEL_BUILD)/correction_report.txt $(if $(CORRECTION_ONLY),--only $(CORRECTION_ONLY))
+
+# alpha and beta sweeps on the tuning seeds
+.PHONY: correction-tuning
+correction-tuning: $(MODEL_BUILD)/cyb_run
+	@$(MODEL_PYTHON_CMD); $$py $(MODEL_PYDIR)/run_correction.py --tuning \
+	  --runner $(MODEL_BUILD)/cyb_run --gen $(MODEL_PYDIR)/gen_llr.py --jobs $(MODEL_JOBS) \
+	  --out $(MODEL_BUILD)/tuning --report $(MODEL_BUILD)/tuning_report.txt \
+	  $(if $(CORRECTION_ONLY),--only $(CORRECTION_ONLY))
 
 # standalone use, without the top Makefile
 ifeq ($(origin RUN_CHECK),undefined)

@@ -14,6 +14,14 @@ import sys
 import time
 
 DESIGN = {"tp": "42,15,15", "alpha": "8,10,12", "beta": "8,10,12", "lsoft": 22, "egap": "7,7,7,2"}
+# alpha and beta of each profile, chosen on the tuning seeds
+PROFILES = {
+    "42/15/15": {"tp": "42,15,15", "alpha": "4,5,6", "beta": "16,20,24"},
+    "93/93/93": {"tp": "93,93,93", "alpha": "3,4,5", "beta": "8,10,12"},
+}
+# Tuning runs start at this seed, far from every measurement seed, so that no
+# reported figure decodes an LLR file that chose its settings.
+TUNING_SEED = 9000
 # HARD without the anchor guard; the runner's default is the register's reset value
 BEFORE = {"hard": 3}
 SCALE = 1.5
@@ -44,7 +52,9 @@ def plan(size):
 
     runs = [
         Run("target-1.4e-2", "42/15/15, both hard stages, anchored", 1.4e-2, n(10000), 1000,
-            chunks=3, diagnose=True),
+            chunks=3, diagnose=True, **PROFILES["42/15/15"]),
+        Run("target-1.4e-2-release", "42/15/15, anchored, alpha and beta 8,10,12", 1.4e-2,
+            n(10000), 1000, chunks=3, diagnose=True),
         Run("target-1.4e-2-before", "42/15/15, both hard stages", 1.4e-2, n(10000), 1000,
             chunks=3, diagnose=True, **BEFORE),
         Run("target-1.4e-2-lower-limit", "42/15/15, anchored, lower limit on d", 1.4e-2,
@@ -67,11 +77,22 @@ def plan(size):
                     n(3000), 4000, chunks=3, lsoft=24, egap="2,2,2,2"))
     runs.append(Run("target-1.4e-2-alpha", "42/15/15, alpha 16,16,16", 1.4e-2,
                     n(3000), 4000, chunks=3, alpha="16,16,16"))
+    # each profile with its own alpha and beta, then both with the release set
     for ber in (1.5e-2, 1.7e-2, 1.9e-2):
         seed = 2000 + int(round(ber * 1e4))
-        runs.append(Run("tp-compare", "42/15/15, anchored", ber, n(1000), seed, chunks=2))
-        runs.append(Run("tp-compare", "93/93/93, anchored", ber, n(1000), seed, chunks=2,
+        for name in ("42/15/15", "93/93/93"):
+            runs.append(Run("tp-compare", f"{name}, anchored", ber, n(1000), seed, chunks=2,
+                            **PROFILES[name]))
+        runs.append(Run("tp-compare-release", "42/15/15, anchored", ber, n(1000), seed, chunks=2))
+        runs.append(Run("tp-compare-release", "93/93/93, anchored", ber, n(1000), seed, chunks=2,
                         tp="93,93,93"))
+    # extrinsic and guard variants on the 1.9e-2 comparison, with the profile sets
+    seed = 2000 + 190
+    for name in ("42/15/15", "93/93/93"):
+        runs.append(Run("variants-1.9e-2", f"{name}, w = r' - r", 1.9e-2, n(1000), seed, chunks=2,
+                        subtract=1, **PROFILES[name]))
+        runs.append(Run("variants-1.9e-2", f"{name}, bit marking 40", 1.9e-2, n(1000), seed,
+                        chunks=2, guard="mark", mark=40, **PROFILES[name]))
     for lsoft in (20, 22, 24, 26):
         for egap in (1, 2, 4):
             runs.append(Run("schedule-sweep", f"L_SOFT {lsoft}, e_s {egap}", 1.5e-2, n(400), 3000,
@@ -84,6 +105,70 @@ def plan(size):
                         beta=beta))
     for scale in (1.0, 2.0):
         runs.append(Run("llr-scale", f"scale {scale}", 1.5e-2, n(400), 3000, scale=scale))
+    return runs
+
+
+def scaled(values, factor):
+    return ",".join(str(min(31, int(v * factor + 0.5))) for v in values)
+
+
+def tuning_plan(size):
+    """The alpha and beta sweeps, on the tuning seeds only."""
+
+    def n(blocks):
+        return max(3, int(blocks * size))
+
+    tp = {"93": "93,93,93", "42": "42,15,15"}
+    runs = []
+
+    # coarse grid: common factors on the release set
+    for name in tp:
+        for ber in (1.7e-2, 1.9e-2):
+            seed = TUNING_SEED + int(round(ber * 1e4))
+            for alpha_scale in (0.5, 0.75, 1.0, 1.25, 1.5, 2.0):
+                for beta_scale in (0.5, 1.0, 1.5, 2.0):
+                    alpha = scaled((8, 10, 12), alpha_scale)
+                    beta = scaled((8, 10, 12), beta_scale)
+                    runs.append(Run(f"tune-{name}-coarse", f"alpha {alpha}, beta {beta}", ber,
+                                    n(300), seed, tp=tp[name], alpha=alpha, beta=beta))
+
+    # finer points around the best of the coarse grids, same seeds
+    fine = {
+        "93": [(alpha, beta)
+               for alpha in ("2,3,4", "3,4,5", "4,5,6", "5,6,7", "4,4,4", "2,4,6", "4,6,8")
+               for beta in ("2,3,4", "4,5,6", "6,8,9", "8,10,12")]
+        + [("3,4,5", "6,8,10"), ("3,4,5", "10,12,14"), ("3,3,3", "8,10,12"), ("3,4,4", "8,10,12")],
+        "42": [("4,5,6", "20,24,28"), ("4,5,6", "16,20,24"), ("5,6,8", "12,15,18"),
+               ("6,8,9", "12,15,18"), ("8,10,12", "8,10,12"), ("6,6,6", "16,16,16"),
+               ("8,8,8", "12,12,12"), ("4,6,8", "12,15,18")],
+    }
+    for name, points in fine.items():
+        for ber in (1.7e-2, 1.9e-2):
+            seed = TUNING_SEED + int(round(ber * 1e4))
+            for alpha, beta in points:
+                runs.append(Run(f"tune-{name}-fine", f"alpha {alpha}, beta {beta}", ber,
+                                n(300), seed, tp=tp[name], alpha=alpha, beta=beta))
+
+    # the leading sets and the release set again on the next tuning seed, and
+    # at 1.5e-2 over more blocks, where errors are rare
+    check = {
+        "93": [("8,10,12", "8,10,12"), ("3,4,5", "8,10,12"), ("4,4,4", "8,10,12"),
+               ("4,5,6", "6,8,9"), ("2,3,4", "8,10,12")],
+        "42": [("8,10,12", "8,10,12"), ("4,5,6", "16,20,24"), ("6,6,6", "16,16,16"),
+               ("8,8,8", "12,12,12")],
+    }
+    for name, points in check.items():
+        for ber, blocks in ((1.5e-2, 1000), (1.7e-2, 300), (1.9e-2, 300)):
+            seed = TUNING_SEED + int(round(ber * 1e4)) + 1
+            for alpha, beta in points:
+                runs.append(Run(f"tune-{name}-check", f"alpha {alpha}, beta {beta}", ber,
+                                n(blocks), seed, chunks=2 if blocks > 300 else 1,
+                                tp=tp[name], alpha=alpha, beta=beta))
+
+    # a changed 42/15/15 set must keep the 1.4e-2 target
+    for alpha, beta in (("8,10,12", "8,10,12"), ("4,5,6", "16,20,24")):
+        runs.append(Run("tune-42-target", f"alpha {alpha}, beta {beta}", 1.4e-2, n(10000),
+                        TUNING_SEED + 140, chunks=3, alpha=alpha, beta=beta))
     return runs
 
 
@@ -184,7 +269,9 @@ def report(runs, args, elapsed):
     lines = [
         "Correction measurements of the reference model",
         "",
-        "Produced by: make correction (target model-correction, dv/scripts/run_correction.py)",
+        "Produced by: " + ("make correction-tuning (" if args.tuning else
+                           "make correction (target model-correction, ") +
+        "dv/scripts/run_correction.py)",
         f"Size factor {args.size}, {args.jobs} jobs, {elapsed / 60:.1f} minutes.",
         "Channel: Gray 16QAM with AWGN, exact LLRs from gen_llr.py, quantized as",
         f"round({SCALE} x LLR) saturated to -31 .. 31 unless a run states another scale.",
@@ -193,6 +280,8 @@ def report(runs, args, elapsed):
         f"measured blocks only; each chunk is a chain from the all-zero block with {FLUSH}",
         f"flush blocks after it. Design settings: tp {DESIGN['tp']}, alpha {DESIGN['alpha']},",
         f"beta {DESIGN['beta']}, HARD 0xB (both hard stages, anchor guard in stage 5),",
+        "the profiles' own alpha and beta in tp-compare and the variants (" +
+        "; ".join(f"{name} alpha {p['alpha']}, beta {p['beta']}" for name, p in PROFILES.items()) + "),",
         f"L_SOFT {DESIGN['lsoft']}, L_HARD from the",
         f"model's constants, e_s {DESIGN['egap']}.",
         "",
@@ -248,6 +337,8 @@ def main():
     parser.add_argument("--report")
     parser.add_argument("--size", type=float, default=1.0, help="block count factor, 1 for the full runs")
     parser.add_argument("--only", help="run only these groups, separated by commas")
+    parser.add_argument("--tuning", action="store_true",
+                        help="run the alpha and beta sweeps on the tuning seeds instead")
     parser.add_argument("--reuse", action="store_true",
                         help="take the results of identical commands from earlier logs in --out")
     parser.add_argument("--classify", nargs="+", metavar="FILE",
@@ -269,7 +360,7 @@ def main():
 
     if not (args.runner and args.gen and args.out and args.report):
         parser.error("--runner, --gen, --out and --report are required")
-    runs = plan(args.size)
+    runs = tuning_plan(args.size) if args.tuning else plan(args.size)
     if args.only:
         runs = [r for r in runs if r.group in args.only.split(",")]
     out = pathlib.Path(args.out)
@@ -296,7 +387,8 @@ def main():
             for line in filter(None, log.read_text().split("\n")):
                 entry = json.loads(line)
                 earlier[reuse_key(entry["command"], args.runner)] = entry
-    log_path = out / f"runs-{(args.only or 'all').replace(',', '-')}.jsonl"
+    log_name = (args.only or ("tuning" if args.tuning else "all")).replace(",", "-")
+    log_path = out / f"runs-{log_name}.jsonl"
     log_path.write_text("")
     started = time.time()
     failed = False
@@ -304,7 +396,10 @@ def main():
         def start(command):
             key = reuse_key(command, args.runner)
             if key in earlier:
-                return pool.submit(lambda: dict(earlier[key]))
+                # only the figures, so that the log names this run's group
+                figures = {k: v for k, v in earlier[key].items()
+                           if k not in ("group", "label", "ber", "command")}
+                return pool.submit(lambda: figures)
             return pool.submit(execute, command)
 
         futures = {start(command): (run, command, diagnosis, chunk)
