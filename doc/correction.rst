@@ -6,8 +6,19 @@ bit-exact with the RTL, on 16QAM AWGN channels quantized to 6-bit LLRs.
 ``make correction`` runs ``dv/scripts/run_correction.py`` and writes
 ``build/model/correction_report.txt``. Every chunk of a run is a chain from
 the all-zero block with 12 flush blocks after it, and runs with the same BER,
-seed and block count decode the same LLR file. Both profiles use alpha
-8, 10, 12 and beta 8, 10, 12 (stages 1 to 3), with both hard stages enabled.
+seed and block count decode the same LLR file. Both profiles run with both
+hard stages enabled, and each carries its own alpha and beta for stages 1 to
+3:
+
+========  ==========  ===========  ========================================
+Profile   alpha       beta         Chosen by
+========  ==========  ===========  ========================================
+42/15/15  4, 5, 6     16, 20, 24   the sweep below, on tuning seeds
+93/93/93  3, 4, 5     8, 10, 12    the sweep below, on tuning seeds
+========  ==========  ===========  ========================================
+
+Release 1.0 ran both profiles with the reset values, alpha 8, 10, 12 and beta
+8, 10, 12. The classification and the guards below were measured with those.
 
 Where the residual errors came from
 -----------------------------------
@@ -67,10 +78,10 @@ flipped by R5). A wrong correction of five to seven errors always has two or
 more positions, so anchoring only decodes of at most one correction removes
 them too.
 
-Bit marking and the soft-stage sweeps (beta, alpha per stage, LLR scale and
-the w = r' - r extrinsic, ``--subtract``) are in the runner but were not run.
-The table of the earlier alpha, beta and scale sweeps at 1.5e-2 is in the
-report of ``make correction``.
+The alpha and beta sweeps per profile follow below. Bit marking and the
+w = r' - r extrinsic (``--subtract``) were each run once, on the 1.9e-2
+comparison (see Results). The earlier alpha, beta and LLR scale sweeps of
+42/15/15 at 1.5e-2 are in the report of ``make correction``.
 
 The chosen rule
 ---------------
@@ -101,23 +112,169 @@ only the one bit that the anchoring row decode flipped, where that flip has
 not landed yet. It costs 216 flip records of 10 bits per pair and stage in
 the hard stage. ``cyb_run --exempt-own 0`` gives the lower-limit form.
 
+Alpha and beta per profile
+--------------------------
+
+Alpha and beta are fields of the profile, so each profile can carry its own
+set. We swept them on tuning seeds, which no reported figure uses: 9000 +
+BER x 1e4 and the next few (9140 to 9142, 9151, 9152, 9170, 9171, 9190 and
+9191). One set per profile has to serve every BER, so the
+sweep ranks each set at 1.7e-2 and 1.9e-2 together and never picks one per
+BER. ``make correction-tuning`` runs the sweep and writes
+``build/model/tuning_report.txt``. It took 27 minutes with three jobs.
+
+The coarse grid scales the release set (8, 10, 12) by common factors from
+0.5 to 2 on alpha and on beta, rounded. Each cell gives the post-FEC errors
+at 1.7e-2 and at 1.9e-2 in 300 blocks (tuning seeds 9170 and 9190), and the
+columns are beta. For 93/93/93:
+
+=============  ================  ================  ================  ================
+alpha          4, 5, 6           8, 10, 12         12, 15, 18        16, 20, 24
+=============  ================  ================  ================  ================
+4, 5, 6        72 / 54,889       20 / 59,341       34 / 80,055       192 / 94,943
+6, 8, 9        86 / 68,409       259 / 97,366      1,892 / 118,203   9,272 / 128,732
+8, 10, 12      212 / 89,560      2,414 / 123,547   16,809 / 138,706  31,510 / 143,292
+10, 13, 15     1,021 / 108,395   18,152 / 142,701  40,525 / 150,401  53,611 / 154,262
+12, 15, 18     4,700 / 128,945   35,063 / 153,683  54,878 / 157,602  67,906 / 160,915
+16, 20, 24     23,578 / 153,169  63,392 / 165,988  77,071 / 169,532  88,663 / 172,091
+=============  ================  ================  ================  ================
+
+For 42/15/15:
+
+=============  ================  ================  ================  ================
+alpha          4, 5, 6           8, 10, 12         12, 15, 18        16, 20, 24
+=============  ================  ================  ================  ================
+4, 5, 6        43,900 / 134,788  13,118 / 120,873  4,008 / 113,888   2,630 / 111,814
+6, 8, 9        24,615 / 124,921  3,796 / 114,001   2,777 / 115,151   4,016 / 120,873
+8, 10, 12      15,008 / 119,052  3,056 / 113,175   4,396 / 121,127   8,761 / 131,986
+10, 13, 15     9,093 / 115,799   3,481 / 117,139   8,601 / 131,395   19,184 / 143,065
+12, 15, 18     5,761 / 113,108   5,123 / 120,787   14,186 / 136,936  27,668 / 150,572
+16, 20, 24     4,922 / 112,976   10,338 / 132,064  30,383 / 150,757  43,859 / 161,787
+=============  ================  ================  ================  ================
+
+The 93/93/93 profile gains far more than 42/15/15 from a smaller alpha, and
+its best coarse point sat at the edge of the grid. With 93 patterns the soft
+stages almost always find a valid candidate (15 to 21 uncorrectable
+codewords per block and stage at 1.9e-2, against 62 to 102 for 42/15/15,
+with the release set). We read this as the extrinsic of wrong candidates
+outweighing the channel LLRs in the next stage, which a smaller alpha
+prevents, but the sweep does not measure that cause. The finer grid for 93/93/93 on the same seeds, columns again beta:
+
+=============  ==============  ============  ===========  ===========
+alpha          2, 3, 4         4, 5, 6       6, 8, 9      8, 10, 12
+=============  ==============  ============  ===========  ===========
+2, 3, 4        1,285 / 72,019  218 / 60,652  70 / 51,688  22 / 50,155
+3, 4, 5        753 / 69,479    63 / 53,458   50 / 50,827  12 / 47,209
+4, 4, 4        857 / 68,657    249 / 57,880  37 / 49,701  35 / 49,763
+4, 5, 6        350 / 66,092    72 / 54,889   16 / 52,464  20 / 59,341
+5, 6, 7        335 / 69,046    72 / 60,722   28 / 62,677  33 / 68,398
+2, 4, 6        666 / 71,239    129 / 58,251  41 / 52,734  28 / 55,198
+4, 6, 8        374 / 70,381    82 / 63,454   27 / 63,537  21 / 74,026
+=============  ==============  ============  ===========  ===========
+
+Four more points around the best of it:
+
+=======  ==========  ===========
+alpha    beta        errors
+=======  ==========  ===========
+3, 4, 5  6, 8, 10    47 / 50,443
+3, 4, 5  10, 12, 14  16 / 55,017
+3, 3, 3  8, 10, 12   97 / 51,537
+3, 4, 4  8, 10, 12   16 / 47,637
+=======  ==========  ===========
+
+The 42/15/15 surface is flat. Its finer points on the same seeds:
+
+=========  ==========  ===============
+alpha      beta        errors
+=========  ==========  ===============
+4, 5, 6    20, 24, 28  2,698 / 113,546
+4, 5, 6    16, 20, 24  2,630 / 111,814
+5, 6, 8    12, 15, 18  2,968 / 113,009
+6, 8, 9    12, 15, 18  2,777 / 115,151
+4, 6, 8    12, 15, 18  3,442 / 113,301
+6, 6, 6    16, 16, 16  2,994 / 111,966
+8, 8, 8    12, 12, 12  3,316 / 111,863
+8, 10, 12  8, 10, 12   3,056 / 113,175
+=========  ==========  ===============
+
+The leading sets, with the release set beside them, then ran on the next
+tuning seeds: 1,000 blocks at 1.5e-2 (seeds 9151 and 9152), 300 blocks at
+1.7e-2 (9171) and at 1.9e-2 (9191). A change of the 42/15/15 set must keep
+its 1.4e-2 target, so both of its sets also ran 10,000 blocks there (seeds
+9140 to 9142). The figures are post-FEC errors:
+
+========  =========  ==========  =======  ======  ======  =======
+Profile   alpha      beta        1.4e-2   1.5e-2  1.7e-2  1.9e-2
+========  =========  ==========  =======  ======  ======  =======
+93/93/93  8, 10, 12  8, 10, 12   not run  0       4,311   121,018
+93/93/93  3, 4, 5    8, 10, 12   not run  0       19      45,472
+93/93/93  4, 4, 4    8, 10, 12   not run  0       45      46,201
+93/93/93  4, 5, 6    6, 8, 9     not run  0       45      51,120
+93/93/93  2, 3, 4    8, 10, 12   not run  0       78      48,306
+42/15/15  8, 10, 12  8, 10, 12   0        1       4,526   112,301
+42/15/15  4, 5, 6    16, 20, 24  0        2       3,920   110,006
+42/15/15  6, 6, 6    16, 16, 16  not run  0       4,836   109,770
+42/15/15  8, 8, 8    12, 12, 12  not run  1       4,589   109,283
+========  =========  ==========  =======  ======  ======  =======
+
+For 93/93/93 we chose alpha 3, 4, 5 and beta 8, 10, 12. It was the best
+point at 1.7e-2 and at 1.9e-2 on both pairs of seeds. For 42/15/15 we chose
+alpha 4, 5, 6 and beta 16, 20, 24. Its gain is small, 13 to 14% fewer errors
+at 1.7e-2 and 1 to 2% at 1.9e-2 on both pairs of seeds, and at 1.9e-2 on
+the second seeds two flatter sets did slightly better while losing at
+1.7e-2. At 1.4e-2 and 1.5e-2 the counts are too small to rank the sets.
+
 Results
 -------
 
-Measured with ``make correction`` (groups ``target-1.4e-2`` and
-``tp-compare``) with the shipped rule, reset value HARD = 0xB.
+Measured with ``make correction`` with the shipped rule, reset value
+HARD = 0xB, on the measurement seeds: 1000 to 1002 at 1.4e-2 and
+2000 + BER x 1e4 and the next for each comparison. The middle column has the
+release set in both profiles (groups ``target-1.4e-2-release`` and
+``tp-compare-release``), and its run gave the release 1.0 figures again
+exactly. The last column comes from the groups ``target-1.4e-2`` and
+``tp-compare``. One run of both columns and of the variants below took 7.7
+minutes with three jobs.
 
-==========================================  ========================  ==========================
-Target                                      Before the guard          With the guard
-==========================================  ========================  ==========================
-42/15/15, 1.4e-2, 10,000 blocks, no error   missed, 16 in 15 blocks   met, 0 errors
-93/93/93 no higher than 42/15/15, 1.5e-2    met, 0 vs 7               met, 0 vs 2
-93/93/93 no higher than 42/15/15, 1.7e-2    met, 6,046 vs 6,738       met, 11,104 vs 11,747
-93/93/93 no higher than 42/15/15, 1.9e-2    missed, 248,654 vs        missed, 409,463 vs
-                                            231,758                   379,144
-==========================================  ========================  ==========================
+==========================================  ========================  ==========================  ==========================
+Target                                      Before the guard          With the guard              With the guard and the
+                                                                                                  profiles' own alpha, beta
+==========================================  ========================  ==========================  ==========================
+42/15/15, 1.4e-2, 10,000 blocks, no error   missed, 16 in 15 blocks   met, 0 errors               met, 0 errors
+93/93/93 no higher than 42/15/15, 1.5e-2    met, 0 vs 7               met, 0 vs 2                 met, 1 vs 2
+93/93/93 no higher than 42/15/15, 1.7e-2    met, 6,046 vs 6,738       met, 11,104 vs 11,747       met, 64 vs 9,937
+93/93/93 no higher than 42/15/15, 1.9e-2    missed, 248,654 vs        missed, 409,463 vs          met, 161,377 vs
+                                            231,758                   379,144                     374,414
+==========================================  ========================  ==========================  ==========================
 
 The comparisons before the guard ran 600 blocks on other seeds, so only the
-verdicts compare across the columns. With the guard each comparison ran
-1,000 blocks (seeds 2000 + BER x 1e4 and the next). At 1.9e-2 both profiles
-have collapsed (post-FEC BER 9.8e-3 and 1.05e-2), and 93/93/93 stays worse.
+verdicts compare across the columns. The others ran 1,000 blocks per
+comparison. With the release set, both profiles have collapsed at 1.9e-2
+(post-FEC BER 9.8e-3 and 1.05e-2) and 93/93/93 is worse. With their own sets
+93/93/93 leaves 4.2e-3 and 42/15/15 9.6e-3, and both still have errors in
+997 and 998 of the 1,000 blocks. At 1.5e-2 the verdict rests on one bit
+against two. All three are stalls (row at R5 and column at C5 with five or
+more errors, ``cyb_run --diagnose``), and counts that small do not rank the
+profiles. They show only that 93/93/93 is not worse on these LLRs.
+
+Extrinsic and guard variants
+----------------------------
+
+The w = r' - r extrinsic and bit marking ran once each on the 1.9e-2
+comparison with the profiles' own sets (group ``variants-1.9e-2``, seeds
+2190 and 2191, 1,000 blocks). Bit marking at 40 acts in both hard stages on
+top of the anchor guard. The figures are post-FEC errors:
+
+=============================================  ==========  ==========
+Rule                                           42/15/15    93/93/93
+=============================================  ==========  ==========
+shipped rule                                   374,414     161,377
+w = r' - r where D and C differ (--subtract)   382,912     207,569
+bit marking at 40, stages 4 and 5              368,914     159,751
+=============================================  ==========  ==========
+
+The w = r' - r extrinsic is worse for both profiles. Bit marking removes
+1.5% and 1.0% of the errors. It would need a mark bit per position in the
+hard plane and a check of it in each hard stage, which changes the RTL and
+the specification, so it stays a possible next step and neither holds it.

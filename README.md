@@ -76,7 +76,8 @@ cores, and ends with a line `N passed, N failed`. `tools/README.rst` says
 which tool runs each step. Outside CI, `make synth` synthesizes each unit at
 full size, `make pnr` lays out the units at their layout sizes and runs the
 netlist tests (`make pnr-netlist` alone), `make correction` runs the
-correction measurements in the model, `make test-long` and
+correction measurements in the model, `make correction-tuning` the alpha and
+beta sweeps that chose each profile's set, `make test-long` and
 `make test-full-size` run the long and full-size top-level sets, and
 `make mutant-proofs` runs the proofs of the mutants found equivalent.
 
@@ -100,10 +101,12 @@ the RTL.
 |---|---|---|---|
 | Throughput | one block per 18 cycles in every profile | met: every full-rate top test takes a row group every cycle | `make test` (`top_full_*`) |
 | Latency at full rate | at most 220 cycles, fixed | 218 cycles in every profile (214 ticks + 4) | `make test` (`top_full_rate`) |
-| 42/15/15, both hard stages, 1.4e-2, 10,000 blocks | no post-FEC error | met: 0 errors; 16 in 15 blocks before the anchor guard | `make correction` |
-| 93/93/93 vs 42/15/15 at 1.5e-2 (1,000 blocks) | no higher | met: 0 against 2 errors | `make correction` |
-| 93/93/93 vs 42/15/15 at 1.7e-2 (1,000 blocks) | no higher | met: 11,104 against 11,747 errors | `make correction` |
-| 93/93/93 vs 42/15/15 at 1.9e-2 (1,000 blocks) | no higher | missed: 409,463 against 379,144 errors | `make correction` |
+| 42/15/15, both hard stages, 1.4e-2, 10,000 blocks, measurement seeds | no post-FEC error | own set: met, 0 errors. Release 1.0 set: met, 0 errors; 16 in 15 blocks before the anchor guard | `make correction` (`target-1.4e-2`, `target-1.4e-2-release`) |
+| 93/93/93 vs 42/15/15 at 1.5e-2, 1,000 blocks, measurement seeds | no higher | own sets: met, 1 against 2 errors. Release 1.0 set: met, 0 against 2 | `make correction` (`tp-compare`, `tp-compare-release`) |
+| 93/93/93 vs 42/15/15 at 1.7e-2, 1,000 blocks, measurement seeds | no higher | own sets: met, 64 against 9,937 errors. Release 1.0 set: met, 11,104 against 11,747 | `make correction` (`tp-compare`, `tp-compare-release`) |
+| 93/93/93 vs 42/15/15 at 1.9e-2, 1,000 blocks, measurement seeds | no higher | own sets: met, 161,377 against 374,414 errors. Release 1.0 set: missed, 409,463 against 379,144 | `make correction` (`tp-compare`, `tp-compare-release`) |
+| w = r' - r and bit marking at 1.9e-2, own sets, 1,000 blocks, measurement seeds | none (model options) | 93/93/93: 207,569 and 159,751 errors; 42/15/15: 382,912 and 368,914 | `make correction` (`variants-1.9e-2`) |
+| Alpha and beta sweep, 1.7e-2 and 1.9e-2, 300 blocks a point, tuning seeds | none (chooses the sets) | best 93/93/93 point 12 and 47,209 errors, release set 2,414 and 123,547 | `make correction-tuning` |
 | Line coverage of the RTL | 90% | 99.5% (1,653 of 1,662) | `make coverage` |
 | Branch coverage of the RTL | 90% | 98.2% (279 of 284) | `make coverage` |
 | Test plan cover points | all hit | 39 of 39 | `make coverage` |
@@ -111,8 +114,16 @@ the RTL.
 | Full size (TP_LANES = 93): full rate, tp 93 to 1 and back mid-stream, saturated LLRs, random commits | bit-exact against the model | met: 4 of 4 | `make test-full-size` |
 | 1,000 random commits under full-rate traffic at TP_LANES = 93 | bit-exact, final epoch 1000 | met: 808 blocks, 14,783 cycles | `make test-long` (`top_commit_1000_tp93`) |
 
-Both correction profiles use alpha 8, 10, 12 and beta 8, 10, 12 and the
-reset HARD value 0xB (both hard stages, anchor guard in stage 5). Before the
+Both correction profiles run with the reset HARD value 0xB (both hard
+stages, anchor guard in stage 5). Release 1.0 measured both with the reset
+alpha and beta, 8, 10, 12 in every soft stage. Each profile now carries its
+own set: 42/15/15 alpha 4, 5, 6 and beta 16, 20, 24, and 93/93/93 alpha
+3, 4, 5 and beta 8, 10, 12, chosen by a sweep on tuning seeds (9140 to 9191)
+that no measured figure uses. The measurements use seeds 1000 to 1002 at
+1.4e-2 and 2150 to 2191 for the comparisons. At 1.5e-2 the comparison rests
+on one residual bit against two, all of them stalls, which does not rank the
+profiles. At 1.9e-2 both decoders still leave errors in nearly every block
+(post-FEC 4.2e-3 and 9.6e-3). Before the
 anchor guard every residual error at 1.4e-2 was a correct bit flipped by a
 C5 miscorrection, and none was a stall; `doc/correction.rst` gives the
 classification and the guards that were tried. The first form of the guard
@@ -266,10 +277,6 @@ resets in traffic.
 
 Each line is a missed target, a failing test or a part not yet built.
 
-- At 1.9e-2 the 93/93/93 profile leaves more errors than 42/15/15
-  (409,463 against 379,144 in 1,000 blocks, `make correction`). Both
-  decoders have collapsed there, at about 1e-2 post-FEC. Two schedules and
-  the anchor guard were tried.
 - The window holds 7,411,508 flip-flops (synthesized parts and parameters)
   against the architecture's 6.44 Mb. Indexing the tile arrays by bank and
   the direct copy into slice 4 were tried. The copy pipelines into slices
