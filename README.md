@@ -215,9 +215,9 @@ the flow adds. Every row was laid out again on the RTL of this release.
 | `cyb_hiho` | whole | 361,965 | +280.0 / 0 | +18.9 / 0 | +937.0 / 0 | +7.8 / 0 | 0 | 0 | proved |
 
 The LRP slice and the hard stage were laid out with `PNR_CORES=2` on the
-shared machine. The layout took 5.5 and 11 minutes, and the largest resident
-set of the run was 3.5 GB and 7.3 GB, both in the equivalence proof (2.5 GB
-and 4.5 GB in layout).
+shared machine. The layout took 5.5 and 11 minutes and the equivalence proof
+about 2 and 8 minutes. Sampled every 20 s, the run used at most 3.5 GB and
+7.3 GB, both in the proof, and 2.5 GB and 4.5 GB in layout.
 
 The egress counts corrected bits per row as the group enters its read
 register. Counted over the whole group in one sum, its equivalence proof
