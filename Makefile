@@ -282,8 +282,9 @@ $(eval $(call outside_ci,formal,FORMAL_RUNS))
 
 # ---------------------------------------------------------------------------
 # pnr: each unit synthesized, laid out, checked and proved equal to its RTL,
-# one layout at a time. Units past 40,000 cells are laid out at a reduced
-# size (PNR_PARAMS_<unit>), and the README lists those sizes.
+# one layout at a time. Units past 40,000 cells that have a size parameter
+# are laid out at a reduced size (PNR_PARAMS_<unit>), and the README lists
+# those sizes.
 #
 # Sizes laid out:
 #   cyb_ctrl, cyb_desc_ring, cyb_bch_lane, cyb_egress: whole
@@ -292,8 +293,8 @@ $(eval $(call outside_ci,formal,FORMAL_RUNS))
 #   cyb_select_codeword: LANES=2 of 93
 #   window store: one bank of a soft array (cyb_window_store_bank), one
 #     write and one read port, NUM_BUFS=1 of 2, WIDTH=864
-#   cyb_lrp_codeword, cyb_hiho: whole, although they have 160,778 and
-#     326,388 cells, because neither has a parameter that shrinks it
+#   cyb_lrp_codeword, cyb_hiho: whole, with 160,778 and 326,388 cells at
+#     synthesis, because neither has a parameter that shrinks it
 
 PNR_UNITS := cyb_ctrl cyb_desc_ring cyb_bch_lane cyb_egress cyb_select_codeword \
 	cyb_window_store_bank cyb_ingress cyb_lrp_codeword cyb_hiho
