@@ -258,6 +258,14 @@ against two. All three are stalls (row at R5 and column at C5 with five or
 more errors, ``cyb_run --diagnose``), and counts that small do not rank the
 profiles. They show only that 93/93/93 is not worse on these LLRs.
 
+The 42/15/15 set differs from the register reset values (alpha and beta
+8, 10, 12), which software has to overwrite to get it. The targets also hold
+when 42/15/15 keeps the reset values. The middle column gives its 1.4e-2
+run, and 93/93/93 with its own set leaves fewer errors than that 42/15/15 at
+all three BERs (1 against 2, 64 against 11,747 and 161,377 against 379,144).
+Making 4, 5, 6 and 16, 20, 24 the reset values would change the RTL and the
+specification, so it is left as a possible next step.
+
 Extrinsic and guard variants
 ----------------------------
 

@@ -120,7 +120,9 @@ alpha and beta, 8, 10, 12 in every soft stage. Each profile now carries its
 own set: 42/15/15 alpha 4, 5, 6 and beta 16, 20, 24, and 93/93/93 alpha
 3, 4, 5 and beta 8, 10, 12, chosen by a sweep on tuning seeds (9140 to 9191)
 that no measured figure uses. The measurements use seeds 1000 to 1002 at
-1.4e-2 and 2150 to 2191 for the comparisons. At 1.5e-2 the comparison rests
+1.4e-2 and 2150 to 2191 for the comparisons. The 42/15/15 set is not the
+register reset value, so software writes it, but the targets also hold with
+42/15/15 at the reset values (`doc/correction.rst`, "Results"). At 1.5e-2 the comparison rests
 on one residual bit against two, all of them stalls, which does not rank the
 profiles. At 1.9e-2 both decoders still leave errors in nearly every block
 (post-FEC 4.2e-3 and 9.6e-3). Before the
