@@ -118,9 +118,9 @@ Alpha and beta per profile
 Alpha and beta are fields of the profile, so each profile can carry its own
 set. We swept them on tuning seeds, which no reported figure uses: 9000 +
 BER x 1e4 and the next few (9140 to 9142, 9151, 9152, 9170, 9171, 9190 and
-9191). One set per profile has to serve every BER, so the
-sweep ranks each set at 1.7e-2 and 1.9e-2 together and never picks one per
-BER. ``make correction-tuning`` runs the sweep and writes
+9191). One set per profile has to serve every BER, so the sweep ranks each
+set at 1.7e-2 and 1.9e-2 together and never picks one per BER.
+``make correction-tuning`` runs the sweep and writes
 ``build/model/tuning_report.txt``. It took 27 minutes with three jobs.
 
 The coarse grid scales the release set (8, 10, 12) by common factors from
@@ -158,7 +158,8 @@ stages almost always find a valid candidate (15 to 21 uncorrectable
 codewords per block and stage at 1.9e-2, against 62 to 102 for 42/15/15,
 with the release set). We read this as the extrinsic of wrong candidates
 outweighing the channel LLRs in the next stage, which a smaller alpha
-prevents, but the sweep does not measure that cause. The finer grid for 93/93/93 on the same seeds, columns again beta:
+prevents, but the sweep does not measure that cause. The finer grid for
+93/93/93 on the same seeds, columns again beta:
 
 =============  ==============  ============  ===========  ===========
 alpha          2, 3, 4         4, 5, 6       6, 8, 9      8, 10, 12
