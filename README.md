@@ -76,7 +76,8 @@ cores, and ends with a line `N passed, N failed`. `tools/README.rst` says
 which tool runs each step. Outside CI, `make synth` synthesizes each unit at
 full size, `make pnr` lays out the units at their layout sizes and runs the
 netlist tests (`make pnr-netlist` alone), `make correction` runs the
-correction measurements in the model, `make test-long` and
+correction measurements in the model, `make correction-tuning` the alpha and
+beta sweeps that chose each profile's set, `make test-long` and
 `make test-full-size` run the long and full-size top-level sets, and
 `make mutant-proofs` runs the proofs of the mutants found equivalent.
 
@@ -100,10 +101,12 @@ the RTL.
 |---|---|---|---|
 | Throughput | one block per 18 cycles in every profile | met: every full-rate top test takes a row group every cycle | `make test` (`top_full_*`) |
 | Latency at full rate | at most 220 cycles, fixed | 218 cycles in every profile (214 ticks + 4) | `make test` (`top_full_rate`) |
-| 42/15/15, both hard stages, 1.4e-2, 10,000 blocks | no post-FEC error | met: 0 errors; 16 in 15 blocks before the anchor guard | `make correction` |
-| 93/93/93 vs 42/15/15 at 1.5e-2 (1,000 blocks) | no higher | met: 0 against 2 errors | `make correction` |
-| 93/93/93 vs 42/15/15 at 1.7e-2 (1,000 blocks) | no higher | met: 11,104 against 11,747 errors | `make correction` |
-| 93/93/93 vs 42/15/15 at 1.9e-2 (1,000 blocks) | no higher | missed: 409,463 against 379,144 errors | `make correction` |
+| 42/15/15, both hard stages, 1.4e-2, 10,000 blocks, measurement seeds | no post-FEC error | own set: met, 0 errors. Release 1.0 set: met, 0 errors; 16 in 15 blocks before the anchor guard | `make correction` (`target-1.4e-2`, `target-1.4e-2-release`) |
+| 93/93/93 vs 42/15/15 at 1.5e-2, 1,000 blocks, measurement seeds | no higher | own sets: met, 1 against 2 errors. Release 1.0 set: met, 0 against 2 | `make correction` (`tp-compare`, `tp-compare-release`) |
+| 93/93/93 vs 42/15/15 at 1.7e-2, 1,000 blocks, measurement seeds | no higher | own sets: met, 64 against 9,937 errors. Release 1.0 set: met, 11,104 against 11,747 | `make correction` (`tp-compare`, `tp-compare-release`) |
+| 93/93/93 vs 42/15/15 at 1.9e-2, 1,000 blocks, measurement seeds | no higher | own sets: met, 161,377 against 374,414 errors. Release 1.0 set: missed, 409,463 against 379,144 | `make correction` (`tp-compare`, `tp-compare-release`) |
+| w = r' - r and bit marking at 1.9e-2, own sets, 1,000 blocks, measurement seeds | none (model options) | 93/93/93: 207,569 and 159,751 errors; 42/15/15: 382,912 and 368,914 | `make correction` (`variants-1.9e-2`) |
+| Alpha and beta sweep, 1.7e-2 and 1.9e-2, 300 blocks a point, tuning seeds | none (chooses the sets) | best 93/93/93 point 12 and 47,209 errors, release set 2,414 and 123,547 | `make correction-tuning` |
 | Line coverage of the RTL | 90% | 99.5% (1,653 of 1,662) | `make coverage` |
 | Branch coverage of the RTL | 90% | 98.2% (279 of 284) | `make coverage` |
 | Test plan cover points | all hit | 39 of 39 | `make coverage` |
@@ -111,8 +114,18 @@ the RTL.
 | Full size (TP_LANES = 93): full rate, tp 93 to 1 and back mid-stream, saturated LLRs, random commits | bit-exact against the model | met: 4 of 4 | `make test-full-size` |
 | 1,000 random commits under full-rate traffic at TP_LANES = 93 | bit-exact, final epoch 1000 | met: 808 blocks, 14,783 cycles | `make test-long` (`top_commit_1000_tp93`) |
 
-Both correction profiles use alpha 8, 10, 12 and beta 8, 10, 12 and the
-reset HARD value 0xB (both hard stages, anchor guard in stage 5). Before the
+Both correction profiles run with the reset HARD value 0xB (both hard
+stages, anchor guard in stage 5). Release 1.0 measured both with the reset
+alpha and beta, 8, 10, 12 in every soft stage. Each profile now carries its
+own set: 42/15/15 alpha 4, 5, 6 and beta 16, 20, 24, and 93/93/93 alpha
+3, 4, 5 and beta 8, 10, 12, chosen by a sweep on tuning seeds (9140 to 9191)
+that no measured figure uses. The measurements use seeds 1000 to 1002 at
+1.4e-2 and 2150 to 2191 for the comparisons. The 42/15/15 set is not the
+register reset value, so software writes it, but the targets also hold with
+42/15/15 at the reset values (`doc/correction.rst`, "Results"). At 1.5e-2 the comparison rests
+on one residual bit against two, all of them stalls, which does not rank the
+profiles. At 1.9e-2 both decoders still leave errors in nearly every block
+(post-FEC 4.2e-3 and 9.6e-3). Before the
 anchor guard every residual error at 1.4e-2 was a correct bit flipped by a
 C5 miscorrection, and none was a stall; `doc/correction.rst` gives the
 classification and the guards that were tried. The first form of the guard
@@ -182,8 +195,8 @@ architecture's 6.44 Mb.
 
 Layout at 480 MHz under the stock OpenROAD-flow-scripts on ASAP7, from one
 config and SDC in `syn/pnr/` (`make pnr`, one unit with `make pnr-<unit>`).
-Units up to 40,000 cells are laid out whole, and so is the ingress, which
-has no size parameter. The selector slice is laid out with two lanes
+Units up to 40,000 cells are laid out whole, and so are the ingress, the
+LRP slice and the hard stage, which have no size parameter. The selector slice is laid out with two lanes
 (`LANES=2`), so its full-size timing rests on `make synth`, and the window
 by one soft bank with one buffer of 864-bit tiles. Port delays count from
 the clock's arrival at one of the unit's own registers at each corner, with
@@ -200,6 +213,13 @@ the flow adds. Every row was laid out again on the RTL of this release.
 | `cyb_ingress` | whole | 129,121 | +763.0 / 0 | +11.0 / 0 | +807.1 / 0 | +7.1 / 0 | 0 | 0 | proved |
 | `cyb_select_codeword` | `LANES=2` | 58,863 | +374.1 / 0 | +7.1 / 0 | +928.1 / 0 | +6.5 / 0 | 0 | 0 | proved |
 | `cyb_window_store_bank` | 1 write 1 read, one buffer | 29,177 | +251.3 / 0 | +11.8 / 0 | +551.5 / 0 | +10.7 / 0 | 0 | 0 | proved, clock gates read as enables |
+| `cyb_lrp_codeword` | whole | 175,933 | +241.3 / 0 | +35.3 / 0 | +853.9 / 0 | +10.1 / 0 | 0 | 0 | proved |
+| `cyb_hiho` | whole | 361,965 | +280.0 / 0 | +18.9 / 0 | +937.0 / 0 | +7.8 / 0 | 0 | 0 | proved |
+
+The LRP slice and the hard stage were laid out with `PNR_CORES=2` on the
+shared machine. The layout took 5.5 and 11 minutes and the equivalence proof
+about 2 and 8 minutes. Sampled every 20 s, the run used at most 3.5 GB and
+7.3 GB, both in the proof, and 2.5 GB and 4.5 GB in layout.
 
 The egress counts corrected bits per row as the group enters its read
 register. Counted over the whole group in one sum, its equivalence proof
@@ -259,10 +279,6 @@ resets in traffic.
 
 Each line is a missed target, a failing test or a part not yet built.
 
-- At 1.9e-2 the 93/93/93 profile leaves more errors than 42/15/15
-  (409,463 against 379,144 in 1,000 blocks, `make correction`). Both
-  decoders have collapsed there, at about 1e-2 post-FEC. Two schedules and
-  the anchor guard were tried.
 - The window holds 7,411,508 flip-flops (synthesized parts and parameters)
   against the architecture's 6.44 Mb. Indexing the tile arrays by bank and
   the direct copy into slice 4 were tried. The copy pipelines into slices
@@ -284,10 +300,8 @@ Each line is a missed target, a failing test or a part not yet built.
   and in the hard stage the lane's stage 4, which meets by 67.5 ps when the
   lane is synthesized alone. Moving logic between the lane's stages only
   moved the hard stage's negative paths.
-- Not laid out: `cyb_hiho`, whose lanes are laid out as `cyb_bch_lane` and
-  whose rest is 326,000 cells with no parameter that reduces them;
-  `cyb_lrp_codeword` (160,778 cells); the window parts other than one soft
-  bank with one buffer; the soft stage and the top.
+- Not laid out: the selector slice at 93 lanes, the window parts other
+  than one soft bank with one buffer, the soft stage and the top.
 - The full-size set stays outside CI, because its build alone takes 18
   minutes.
 - No synthesized netlist of the top has run a top-level test. The top at
