@@ -275,6 +275,92 @@ the datapath reset at each phase of a slot without gaps
 (`top_reset_phases`), and the soak on eight more seeds, with and without
 resets in traffic.
 
+## Carrier phase recovery (cyb_cpr)
+
+`cyb_cpr` is a separate top for the same DSP. It recovers the carrier phase
+of dual-polarization 16QAM after the equalizer, 112 symbols per polarization
+in every valid cycle on the same 480 MHz clock (53.76 GBd per
+polarization). Blind phase search over 16 test phases estimates the phase of
+every 16-symbol sub-block, an unwrapper follows it across the four-fold
+ambiguity, and pilot symbols detect cycle slips, which a delay line corrects
+from where they most likely began. `doc/cpr_interface.rst` specifies the
+ports, formats, rules and registers.
+
+```
+ X, Y: 112 x (8+8)  +--------+  M(b)  +----------+ b, q, steps  +--------+  y   +---------+ 
+ ------------------>| metric |------->| estimate |------------->| rotate |----->|  delay  |---> out X, Y
+ valid, frame start | 7 per  |        | window,  |              | input  |      |  line,  |     lock, slip
+        |           |  pol   |        | arg-min, |              | delay, |      |  event  |
+        |           +--------+        | unwrap   |              | derot. |      |  queue, |
+        |                             +----------+              +---+----+      |  exit   |
+        |   +-------+  framing, pilots, signs, settings per depth   | pilots    +----^----+
+        +-->| frame |---------------------------------------->+-----v---+  events   |
+            +---+---+                                         |  pilot  |-----------+
+                | snapshot at frame start                     | detector|  per pol
+ APB4 <-->  +---+-----------------------------------------------------+--+
+            | cyb_cpr_ctrl: shadow/active set, COMMIT, epoch, PENDING, 48-bit counters, irq |---> irq
+            +--------------------------------------------------------------------------------+
+```
+
+Features:
+
+- Test rotations with 8-bit constants and exact rounding, decisions at 0
+  and +-2A, errors saturated to +-15, sums per sub-block, windows of 16 to
+  112 symbols (K = 0 to 3, always built for K = 3), arg-min with the lowest
+  phase on a tie, and an unwrapping prefix with a registered 2-bit carry.
+- Derotation with the same constants, saturated to -127 to 127, and the
+  quarter turn as a swap and negation.
+- Frame flywheel with missing, unexpected and moved frame starts, pilots
+  every 28, 56, 112 or 224 symbols chosen by a PRBS per polarization, a
+  vote over the last V pilots with threshold T, acquisition, slips and loss
+  of lock, each event placed at the unwrap step or pilot interval where it
+  most likely began, and a restart when correction is turned on.
+- An event queue of 20 per polarization and an exit that applies a restart
+  and two lane boundaries per cycle.
+- Settings taken at each frame start and carried down with it, so every
+  symbol of a frame sees one set at every depth. COMMIT, epoch and PENDING,
+  thirteen 48-bit counters through a low-word latch, five interrupt causes.
+  Software header `sw/cyb_cpr_regs.h`.
+- Fixed latency of 34 ticks, 36 cycles at full rate, in every setting.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Throughput | 112 symbols per polarization in every valid cycle, every setting | met: every top test takes a cycle whenever one is offered, random commits of every setting included | `make test` (`cpr_top_commit_random`, `cpr_top_soak`) |
+| Latency | fixed, at most 48 cycles at full rate | 36 cycles at full rate, 34 ticks under random gaps | `make test` (`cpr_top_full_rate`, `cpr_top_random_gaps`) |
+| Tracking, 13.3 dB, 10^7 symbols per polarization | bit error rate at most 1.25 times that at ideal phase | met: 1.5858e-2 against 1.4548e-2, ratio 1.090 (B = 16) | `make cpr-measure` (`cpr_measure_tracking`) |
+| Slips, 10^8 symbols per polarization | at most 1e-6 of data symbols with a quarter-turn error | met: 16 (X) and 0 (Y) of 98,214,600, 1.6e-7 | `make cpr-measure` (`cpr_measure_slips`) |
+| 1,000 injected jumps of +-pi/2 and pi | every jump corrected, at most P = 56 data symbols in error each | met: all corrected, at most 55 | `make cpr-measure` (`cpr_measure_jumps`) |
+
+The measurements run the bit-exact model on channels that
+`dv/cpr/scripts/cpr_channel.py` writes, with the reset settings (P = 56,
+K = 2, V = 4, T = 3); `dv/cpr/model/README.rst` defines each figure.
+
+Unit synthesis at the slow corner, 480 MHz, with the units' boundary
+constraints (`make synth-<unit>`, full size). As for the decoder, the flow's
+verdict is the slack of the layout estimate, and the ideal-clock slack is
+listed beside it.
+
+| Unit | Cells | Flip-flops | Slack, layout estimate (ps) | Slack, ideal clock (ps) |
+|---|---|---|---|---|
+| `cyb_cpr_metric` (one of 14) | 52,815 | 848 | +32.5 | -212.6 |
+| `cyb_cpr_estimate` (one of 2) | 31,340 | 4,225 | +1.7 | -170.7 |
+| `cyb_cpr_rotate` (one of 2) | 104,226 | 18,279 | +4.8 | -81.2 |
+| `cyb_cpr_frame` | 718 | 168 | +227.3 | +124.2 |
+| `cyb_cpr_pilot` (one of 2) | 2,704 | 567 | +412.3 | +334.3 |
+| `cyb_cpr_delay` with its queue (one of 2) | 99,200 | 45,185 | +148.8 | +216.0 |
+| `cyb_cpr_ctrl` | 4,508 | 1,007 | +196.0 | +269.0 |
+
+Verification in CI: the model's self-test (`cpr_model_test`), unit tests of
+the register block and its header (`cpr_ctrl_unit`, `cpr_ctrl_header`), of
+the metric with the estimator against a plain BPS (`cpr_unit_bps`), of the
+pilot detector (`cpr_unit_pilot`), the frame flywheel (`cpr_unit_frame`) and
+the delay line with its queue (`cpr_unit_delay`), each against a reference
+written from the specification, and 32 top-level tests that compare every
+output pin with the model every cycle and check stated outcomes against the
+symbols that were sent (`dv/cpr/harness/`). Lint and elaboration cover the
+top (`lint-verilator-cpr`, `lint-verilator-full-cpr`, `lint-slang-cpr`,
+`elab-cpr`).
+
 ## Known issues
 
 Each line is a missed target, a failing test or a part not yet built.
