@@ -287,19 +287,21 @@ from where they most likely began. `doc/cpr_interface.rst` specifies the
 ports, formats, rules and registers.
 
 ```
- X, Y: 112 x (8+8)  +--------+  M(b)  +----------+ b, q, steps  +--------+  y   +---------+ 
- ------------------>| metric |------->| estimate |------------->| rotate |----->|  delay  |---> out X, Y
- valid, frame start | 7 per  |        | window,  |              | input  |      |  line,  |     lock, slip
-        |           |  pol   |        | arg-min, |              | delay, |      |  event  |
-        |           +--------+        | unwrap   |              | derot. |      |  queue, |
-        |                             +----------+              +---+----+      |  exit   |
-        |   +-------+  framing, pilots, signs, settings per depth   | pilots    +----^----+
-        +-->| frame |---------------------------------------->+-----v---+  events   |
-            +---+---+                                         |  pilot  |-----------+
-                | snapshot at frame start                     | detector|  per pol
- APB4 <-->  +---+-----------------------------------------------------+--+
-            | cyb_cpr_ctrl: shadow/active set, COMMIT, epoch, PENDING, 48-bit counters, irq |---> irq
-            +--------------------------------------------------------------------------------+
+               +--------+ M(b) +----------+ b, q, steps +--------+  y   +---------+
+ X, Y symbols  | metric |----->| estimate |------------>| rotate |----->|  delay  |  X, Y symbols
+ ------------->| 7 per  |      | window,  |             | input  |      |  line,  |-------------->
+ valid         |  pol   |      | arg-min, |             | delay, |      |  event  |  lock, slip
+ frame start   +--------+      | unwrap   |             | derot. |      |  queue, |
+      |                        +----------+             +---+----+      |  exit   |
+      |      +-------+                                      | pilots    +----+----+
+      +----->| frame |  framing, signs, settings       +----v-----+  events  ^
+             |       |-------------------------------->|  pilot   |----------+
+             +---+---+                                 | detector |
+                 | snapshot at each frame start        +----+-----+
+             +---+--------------------------------------------+-------------+
+ APB4 <----->| cyb_cpr_ctrl: shadow and active set, COMMIT, epoch, PENDING,  |---> irq
+             | 48-bit counters, interrupt                                   |
+             +--------------------------------------------------------------+
 ```
 
 Features:
