@@ -28,12 +28,6 @@ module cyb_cpr_frame
   localparam int unsigned SlotW = $clog2(PILOT_SLOTS);
   localparam int unsigned PrbsStepsMax = 2 * PILOT_SLOTS;
 
-  typedef enum logic [1:0] {
-    FRAMING_NONE      = 2'd0,
-    FRAMING_CONFIRMED = 2'd1,
-    FRAMING_DOUBT     = 2'd2
-  } framing_e;
-
   typedef logic [2*PILOT_SLOTS-1:0] signs_t;
   typedef logic [PrbsStepsMax-1:0] prbs_bits_t;
 

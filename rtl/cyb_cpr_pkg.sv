@@ -161,6 +161,13 @@ package cyb_cpr_pkg;
     logic [2*PILOT_SLOTS-1:0] sign_y;
   } frame_info_t;
 
+  // flywheel state of the frame unit
+  typedef enum logic [1:0] {
+    FRAMING_NONE      = 2'd0,
+    FRAMING_CONFIRMED = 2'd1,
+    FRAMING_DOUBT     = 2'd2
+  } framing_e;
+
   // framing events of one tick, for the counters
   typedef struct packed {
     logic accepted;
