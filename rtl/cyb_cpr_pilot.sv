@@ -23,16 +23,12 @@ module cyb_cpr_pilot
     output cpr_event_t                      event_o
 );
 
-  localparam int unsigned SlotW = $clog2(PILOT_SLOTS);
   localparam int unsigned CountW = $clog2(PILOT_SLOTS + 1);
   localparam int unsigned TallyW = $clog2(HISTORY + 1);
   localparam int unsigned EntryMax = ROT_DEPTH + BACK_LIMIT;
   localparam int unsigned EntryW = $clog2(EntryMax + 1);
   localparam int unsigned QuadCount = 1 << QUAD_W;
 
-  typedef logic [BACK_W-1:0] age_t;
-  typedef logic [SlotW-1:0] slot_t;
-  typedef logic [SUB_W-1:0] sub_t;
   typedef logic [CountW-1:0] count_t;
   typedef logic [TallyW-1:0] tally_t;
 
@@ -45,30 +41,11 @@ module cyb_cpr_pilot
   localparam quad_t SlipDown = 2'd1;
   localparam quad_t SlipUp = 2'd3;
 
-  typedef struct packed {
-    age_t  age;
-    slot_t slot;
-  } pilot_mark_t;
-
-  typedef struct packed {
-    logic valid;
-    age_t age;
-    sub_t sub;
-  } step_mark_t;
-
-  // interval of one pilot, which begins after the previous pilot position
-  typedef struct packed {
-    pilot_mark_t previous;
-    pilot_mark_t pilot;
-    step_mark_t  down;
-    step_mark_t  up;
-  } interval_t;
-
   function automatic age_t age_next(age_t age);
     age_next = (age >= AgeBeyond) ? AgeBeyond : age + 1'b1;
   endfunction
 
-  function automatic interval_t interval_next(interval_t interval);
+  function automatic pilot_interval_t interval_next(pilot_interval_t interval);
     interval_next = interval;
     interval_next.previous.age = age_next(interval.previous.age);
     interval_next.pilot.age = age_next(interval.pilot.age);
@@ -121,30 +98,30 @@ module cyb_cpr_pilot
   end
 
   // interval records
-  interval_t                   pending_q;
-  interval_t                   pending_d;
-  interval_t [PILOT_SLOTS-1:0] slot_interval;
+  pilot_interval_t                   pending_q;
+  pilot_interval_t                   pending_d;
+  pilot_interval_t [PILOT_SLOTS-1:0] slot_interval;
 
   // Steps of the cycles before cycle 0 can only reach the first interval,
   // and the lower limit moves any of them to position 0 anyway.
   always_comb begin
-    interval_t running;
+    pilot_interval_t running;
     running = interval_next(pending_q);
     slot_interval = '0;
     for (int p = 0; p <= PILOT_SLOTS; p++) begin
       for (int j = 0; j < NUM_SUB; j++) begin
         if (sub_segment(j) == p) begin
           if (step_i[j].down) begin
-            running.down = '{valid: 1'b1, age: '0, sub: sub_t'(j)};
+            running.down = '{valid: 1'b1, age: '0, sub: sub_index_t'(j)};
           end
           if (step_i[j].up) begin
-            running.up = '{valid: 1'b1, age: '0, sub: sub_t'(j)};
+            running.up = '{valid: 1'b1, age: '0, sub: sub_index_t'(j)};
           end
         end
       end
       if (p < PILOT_SLOTS) begin
         if (pilot[p]) begin
-          running.pilot = '{age: '0, slot: slot_t'(p)};
+          running.pilot = '{age: '0, slot: pilot_slot_t'(p)};
           slot_interval[p] = running;
           running.previous = running.pilot;
           running.down.valid = 1'b0;
@@ -169,11 +146,11 @@ module cyb_cpr_pilot
   end
 
   // new pilots, newest first
-  count_t                      new_count;
-  quad_t     [PILOT_SLOTS-1:0] new_offset;
-  interval_t [PILOT_SLOTS-1:0] new_interval;
-  logic      [PILOT_SLOTS-1:0] new_window;
-  logic      [    HISTORY-1:0] old_window;
+  count_t                            new_count;
+  quad_t           [PILOT_SLOTS-1:0] new_offset;
+  pilot_interval_t [PILOT_SLOTS-1:0] new_interval;
+  logic            [PILOT_SLOTS-1:0] new_window;
+  logic            [    HISTORY-1:0] old_window;
 
   always_comb begin
     new_count = '0;
@@ -214,16 +191,16 @@ module cyb_cpr_pilot
   end
 
   // entry register, depth ROT_DEPTH + 1
-  logic                        entry_votes_q;
-  count_t                      entry_count_q;
-  quad_t     [PILOT_SLOTS-1:0] entry_offset_q;
-  interval_t [PILOT_SLOTS-1:0] entry_interval_q;
-  logic      [PILOT_SLOTS-1:0] entry_new_window_q;
-  logic      [    HISTORY-1:0] entry_old_window_q;
-  vote_t                       entry_t_q;
-  logic                        entry_corr_en_q;
-  logic                        entry_corr_on_q;
-  age_t                        entry_limit_q;
+  logic                              entry_votes_q;
+  count_t                            entry_count_q;
+  quad_t           [PILOT_SLOTS-1:0] entry_offset_q;
+  pilot_interval_t [PILOT_SLOTS-1:0] entry_interval_q;
+  logic            [PILOT_SLOTS-1:0] entry_new_window_q;
+  logic            [    HISTORY-1:0] entry_old_window_q;
+  vote_t                             entry_t_q;
+  logic                              entry_corr_en_q;
+  logic                              entry_corr_on_q;
+  age_t                              entry_limit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -337,8 +314,8 @@ module cyb_cpr_pilot
   // The step records ride with the votes but stay out of the loop. They are
   // never cleared, so after a declaration the locator reads the history as
   // it stood before the clear from the same register.
-  interval_t [HISTORY-1:0] record_q;
-  interval_t [HISTORY-1:0] record_d;
+  pilot_interval_t [HISTORY-1:0] record_q;
+  pilot_interval_t [HISTORY-1:0] record_d;
 
   always_comb begin
     for (int j = 0; j < HISTORY; j++) begin

@@ -44,6 +44,7 @@ package cyb_cpr_pkg;
   localparam int unsigned HISTORY = 8;
   localparam int unsigned PILOT_SLOTS = 4;  // lanes 0, 28, 56, 84
   localparam int unsigned PILOT_SPACING = 28;
+  localparam int unsigned SLOT_W = $clog2(PILOT_SLOTS);
   localparam int unsigned PILOT_COUNT_W = 3;
   localparam int unsigned BACK_LIMIT = 16;
   localparam int unsigned BACK_W = 5;
@@ -189,6 +190,30 @@ package cyb_cpr_pkg;
     logic              restart;
     quad_t             restart_value;
   } cpr_event_t;
+
+  // pilot and step positions in the detector's history
+  typedef logic [BACK_W-1:0] age_t;
+  typedef logic [SLOT_W-1:0] pilot_slot_t;
+  typedef logic [SUB_W-1:0] sub_index_t;
+
+  typedef struct packed {
+    age_t        age;
+    pilot_slot_t slot;
+  } pilot_mark_t;
+
+  typedef struct packed {
+    logic       valid;
+    age_t       age;
+    sub_index_t sub;
+  } step_mark_t;
+
+  // interval of one pilot, which begins after the previous pilot position
+  typedef struct packed {
+    pilot_mark_t previous;
+    pilot_mark_t pilot;
+    step_mark_t  down;
+    step_mark_t  up;
+  } pilot_interval_t;
 
   // detector decisions of one cycle and polarization, for the counters
   typedef struct packed {
