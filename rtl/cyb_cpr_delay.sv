@@ -80,11 +80,6 @@ module cyb_cpr_delay
   // A restart lies at lane 0 of the deciding cycle itself, which stands at
   // depth 16 beside its event, so it rides down the line with that cycle
   // instead of taking a place in the queue.
-  typedef struct packed {
-    logic  valid;
-    quad_t value;
-  } restart_t;
-
   restart_t [ExitDepth:EVENT_DEPTH+1] restart_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -191,6 +191,12 @@ package cyb_cpr_pkg;
     quad_t             restart_value;
   } cpr_event_t;
 
+  // restart carried down the delay line with its own cycle
+  typedef struct packed {
+    logic  valid;
+    quad_t value;
+  } restart_t;
+
   // pilot and step positions in the detector's history
   typedef logic [BACK_W-1:0] age_t;
   typedef logic [SLOT_W-1:0] pilot_slot_t;
