@@ -89,11 +89,6 @@ module cyb_cpr_ctrl
     return word;
   endfunction
 
-  // V in 1 to HISTORY, and V/2 < T <= V
-  function automatic logic votes_legal(input vote_t v, input vote_t t);
-    return (v != '0) && (v <= vote_t'(HISTORY)) && ({t, 1'b0} > {1'b0, v}) && (t <= v);
-  endfunction
-
   // state
   settings_t shadow_d;
   settings_t shadow_q;
@@ -523,12 +518,8 @@ module cyb_cpr_ctrl
   `CYB_ASSERT(ApbReadyOutsideReset, rst_ni |-> pready_o, clk_i, rst_ni)
 
   // settings, epoch and commit
-  `CYB_ASSERT(ShadowLegal, votes_legal(shadow_q.v, shadow_q.t
-              ) && shadow_q.f != '0 && shadow_q.seed_x != '0 && shadow_q.seed_y != '0, clk_i,
-              rst_ni)
-  `CYB_ASSERT(ActiveLegal, votes_legal(active_q.v, active_q.t
-              ) && active_q.f != '0 && active_q.seed_x != '0 && active_q.seed_y != '0, clk_i,
-              rst_ni)
+  `CYB_ASSERT(ShadowLegal, settings_legal(shadow_q), clk_i, rst_ni)
+  `CYB_ASSERT(ActiveLegal, settings_legal(active_q), clk_i, rst_ni)
   `CYB_ASSERT(CommitAdvancesEpoch, (rst_ni && commit) |=> (epoch_q == $past(epoch_q) + 1'b1),
               clk_i, rst_ni)
   `CYB_ASSERT(ActiveChangesOnCommit, (rst_ni && !commit) |=> $stable(active_q), clk_i, rst_ni)

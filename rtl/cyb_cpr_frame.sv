@@ -72,12 +72,6 @@ module cyb_cpr_frame
     prbs_reference = {after, bits};
   endfunction
 
-  function automatic logic settings_legal(vote_t v, vote_t t, frame_len_t f, seed_t seed_x,
-                                          seed_t seed_y);
-    settings_legal = (v != '0) && (v <= vote_t'(HISTORY)) && (t <= v) && ({t, 1'b0} > {1'b0, v})
-        && (f != '0) && (seed_x != '0) && (seed_y != '0);
-  endfunction
-
   // flywheel state
   framing_e   framing_q;
   framing_e   framing_d;
@@ -254,8 +248,7 @@ module cyb_cpr_frame
   // assertions
   `CYB_ASSERT(TakeOnAdvance, take_o |-> adv_i, clk_i, rst_ni)
   `CYB_ASSERT(OneFramingEvent, $onehot0({accepted, missing, unexpected}), clk_i, rst_ni)
-  `CYB_ASSERT(SettingsLegal, settings_legal(settings_q.v, settings_q.t, settings_q.f,
-                                            settings_q.seed_x, settings_q.seed_y), clk_i, rst_ni)
+  `CYB_ASSERT(SettingsLegal, settings_legal(settings_q), clk_i, rst_ni)
   `CYB_ASSERT(FcInFrame, framed |-> (fc_q < settings_q.f), clk_i, rst_ni)
   `CYB_ASSERT(CandidateOnlyInDoubt, candidate_q |-> (framing_q == FRAMING_DOUBT), clk_i, rst_ni)
   `CYB_ASSERT(PrbsNeverZero, (prbs_x_q != '0) && (prbs_y_q != '0), clk_i, rst_ni)

@@ -63,10 +63,6 @@ module cyb_cpr_pilot
     position_before = (age > other_age) || ((age == other_age) && (lane < other_lane));
   endfunction
 
-  function automatic logic settings_legal(vote_t v, vote_t t);
-    settings_legal = (v != '0) && (v <= vote_t'(HISTORY)) && (t <= v) && ({t, 1'b0} > {1'b0, v});
-  endfunction
-
   // cycles since reset
   logic [EntryW-1:0] entered_q;
   logic              in_valid;
@@ -433,7 +429,7 @@ module cyb_cpr_pilot
   // assertions
   `CYB_ASSERT(PilotsOnlyFramed, in_valid && (info_i.pilot != '0) |-> info_i.framed, clk_i, rst_ni)
   `CYB_ASSERT(AcceptedAtBoundary, in_valid && info_i.accepted |-> info_i.boundary, clk_i, rst_ni)
-  `CYB_ASSERT(SettingsLegal, in_valid |-> settings_legal(settings_i.v, settings_i.t), clk_i, rst_ni)
+  `CYB_ASSERT(SettingsLegal, in_valid |-> settings_legal(settings_i), clk_i, rst_ni)
   `CYB_ASSERT(OneDeclaration, $onehot0({decide_acq_q, decide_slip_q, decide_loss_q}), clk_i, rst_ni)
   `CYB_ASSERT(AtMostOneReaches, entry_votes_q |-> $onehot0(reaches), clk_i, rst_ni)
   `CYB_ASSERT(PilotCount, report_q.pilots <= PILOT_COUNT_W'(PILOT_SLOTS), clk_i, rst_ni)

@@ -392,6 +392,20 @@ package cyb_cpr_pkg;
     prbs_step = {state[SEED_W-2:0], out, out};
   endfunction
 
+  // V in 1 to HISTORY, and V/2 < T <= V
+  function automatic logic votes_legal(vote_t v, vote_t t);
+    votes_legal = (v != '0) && (v <= vote_t'(HISTORY)) && (t <= v) && ({t, 1'b0} > {1'b0, v});
+  endfunction
+
+  // A set that software can make active. K, P and the control bits take
+  // every value, so they are not read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic settings_legal(settings_t settings);
+    settings_legal = votes_legal(settings.v, settings.t) && (settings.f != '0) &&
+        (settings.seed_x != '0) && (settings.seed_y != '0);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // the pilot period in symbols
   function automatic int unsigned pilot_period(psel_e psel);
     unique case (psel)
