@@ -27,9 +27,27 @@ module cyb_cpr_frame
 
   localparam int unsigned SlotW = $clog2(PILOT_SLOTS);
   localparam int unsigned PrbsStepsMax = 2 * PILOT_SLOTS;
+  localparam int unsigned PselCount = 1 << $bits(psel_e);
 
   typedef logic [2*PILOT_SLOTS-1:0] signs_t;
   typedef logic [PrbsStepsMax-1:0] prbs_bits_t;
+  typedef logic [PILOT_SLOTS-1:0] slots_t;
+  typedef slots_t [PselCount-1:0][1:0] slot_table_t;
+
+  // Slot p is lane 28p, and every pilot period divides two cycles, so the
+  // pilot slots of a cycle follow from P and the parity of fc alone.
+  function automatic slot_table_t slot_table();
+    for (int psel = 0; psel < PselCount; psel++) begin
+      for (int parity = 0; parity < 2; parity++) begin
+        for (int p = 0; p < PILOT_SLOTS; p++) begin
+          slot_table[psel][parity][p] = ((LANES * parity + PILOT_SPACING * p) %
+                                         pilot_period(psel_e'(psel))) == 0;
+        end
+      end
+    end
+  endfunction
+
+  localparam slot_table_t PilotSlots = slot_table();
 
   // The first outputs after a state all come from the state itself, because
   // the feedback taps are 14 and 15 places back, so up to eight steps are a
@@ -163,12 +181,7 @@ module cyb_cpr_frame
   logic [SlotW:0] pilot_count;
 
   always_comb begin
-    unique case (settings_d.psel)
-      PSEL_28:  pilot = 4'b1111;
-      PSEL_56:  pilot = 4'b0101;
-      PSEL_112: pilot = 4'b0001;
-      default:  pilot = {3'b000, !fc_d[0]};
-    endcase
+    pilot = PilotSlots[settings_d.psel][fc_d[0]];
     if (framing_d == FRAMING_NONE) begin
       pilot = '0;
     end
