@@ -51,7 +51,7 @@ module cyb_cpr
   logic rst_apb_n;
 
   cyb_reset_sync #(
-      .STAGES(2)
+      .STAGES(RESET_STAGES)
   ) u_rst_dp (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -59,7 +59,7 @@ module cyb_cpr
   );
 
   cyb_reset_sync #(
-      .STAGES(2)
+      .STAGES(RESET_STAGES)
   ) u_rst_apb (
       .clk_i (clk_i),
       .rst_ni(presetn_i),

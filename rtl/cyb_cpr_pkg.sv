@@ -63,6 +63,9 @@ package cyb_cpr_pkg;
   localparam int unsigned EVENT_DEPTH = 16;
   localparam int unsigned OUT_DEPTH = LAT_TICKS + 1;
 
+  // resets
+  localparam int unsigned RESET_STAGES = 2;
+
   // APB
   localparam int unsigned APB_AW = 12;
   localparam int unsigned APB_DW = 32;
