@@ -52,8 +52,8 @@ module cyb_cpr_ctrl
   localparam int unsigned EST_PSEL_LSB = 4;
   localparam int unsigned EST_V_LSB = 8;
   localparam int unsigned EST_T_LSB = 12;
-  localparam int unsigned PSEL_W = 2;
-  localparam int unsigned K_W = 2;
+  localparam int unsigned PSEL_W = $bits(psel_e);
+  localparam int unsigned K_W = $bits(k_t);
   localparam int unsigned CTRL_CORR_EN_BIT = 0;
   localparam int unsigned CTRL_BYPASS_BIT = 1;
   localparam int unsigned COMMIT_BIT = 0;
