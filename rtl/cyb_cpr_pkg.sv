@@ -25,29 +25,33 @@ package cyb_cpr_pkg;
   localparam int unsigned PHASE_W = $clog2(PHASES);
   localparam int unsigned PHASE_MID = PHASES / 2;
   localparam int unsigned ROT_FRAC = 8;
-  localparam int unsigned ROT_CONST_W = 10;
-  localparam int unsigned ROT_W = 9;  // test rotation, -182 to 181
+  localparam int unsigned ROT_CONST_W = $clog2((1 << ROT_FRAC) + 1) + 1;  // -181 to 256
+  // A turn keeps the magnitude, so a rotated component stays within sqrt(2)
+  // of the sample range (-182 to 181 with rounding).
+  localparam int unsigned ROT_W = SAMPLE_W + 1;
 
   // distances and sums
   localparam int signed ERR_MAX = 15;
-  localparam int unsigned ERR_MAG_W = 4;
-  localparam int unsigned DIST_W = 9;  // 0 to 450
-  localparam int unsigned METRIC_W = 13;  // 16 distances, 0 to 7,200
+  localparam int unsigned ERR_MAG_W = $clog2(ERR_MAX + 1);
+  localparam int unsigned DIST_W = $clog2(2 * ERR_MAX * ERR_MAX + 1);  // 0 to 450
+  localparam int unsigned METRIC_W = $clog2(SUB * 2 * ERR_MAX * ERR_MAX + 1);  // 0 to 7,200
   localparam int unsigned K_MAX = 3;
-  localparam int unsigned WINDOW_W = 16;  // 7 sums, 0 to 50,400
+  // 2K + 1 sums, 0 to 50,400
+  localparam int unsigned WINDOW_W = $clog2((2 * K_MAX + 1) * SUB * 2 * ERR_MAX * ERR_MAX + 1);
 
   // unwrapping, pilots and detection
-  localparam int unsigned QUAD_W = 2;
+  localparam int unsigned QUADRANTS = 4;
+  localparam int unsigned QUAD_W = $clog2(QUADRANTS);
   localparam int unsigned SEED_W = 15;
   localparam int unsigned FRAME_W = 16;
-  localparam int unsigned VOTE_W = 4;
   localparam int unsigned HISTORY = 8;
+  localparam int unsigned VOTE_W = $clog2(HISTORY + 1);
   localparam int unsigned PILOT_SLOTS = 4;  // lanes 0, 28, 56, 84
   localparam int unsigned PILOT_SPACING = 28;
   localparam int unsigned SLOT_W = $clog2(PILOT_SLOTS);
-  localparam int unsigned PILOT_COUNT_W = 3;
+  localparam int unsigned PILOT_COUNT_W = $clog2(PILOT_SLOTS + 1);
   localparam int unsigned BACK_LIMIT = 16;
-  localparam int unsigned BACK_W = 5;
+  localparam int unsigned BACK_W = $clog2(BACK_LIMIT + 2);  // ages reach BACK_LIMIT + 1
   localparam int unsigned QUEUE_DEPTH = 20;
 
   // pipeline depths, in ticks. A register at depth d holds input cycle n
@@ -109,7 +113,7 @@ package cyb_cpr_pkg;
     PSEL_224 = 2'd3
   } psel_e;
 
-  typedef logic [1:0] k_t;
+  typedef logic [$clog2(K_MAX+1)-1:0] k_t;
   typedef logic [VOTE_W-1:0] vote_t;
   typedef logic [FRAME_W-1:0] frame_len_t;
   typedef logic [SEED_W-1:0] seed_t;
