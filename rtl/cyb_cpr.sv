@@ -326,6 +326,37 @@ module cyb_cpr
     `CYB_ASSERT(AcceptedIsBoundary, info_at[d].accepted |-> info_at[d].boundary, clk_tick, rst_dp_n)
   end
 
+`ifndef SYNTHESIS
+  // Correction of the cycles from the pilot unit's entry to the exit, which
+  // the datapath does not carry.
+  logic [OUT_DEPTH-1:ROT_DEPTH+1] correction_on_q;
+
+  always_ff @(posedge clk_tick or negedge rst_dp_n) begin
+    if (!rst_dp_n) begin
+      correction_on_q <= {(OUT_DEPTH - ROT_DEPTH - 1) {SETTINGS_RESET.corr_en}};
+    end else begin
+      correction_on_q <= {correction_on_q[OUT_DEPTH-2:ROT_DEPTH+1], settings_at[ROT_DEPTH].corr_en};
+    end
+  end
+
+  for (genvar p = 0; p < NUM_POL; p++) begin : g_pol_check
+    quad_t reference;
+    quad_t correction;
+    logic  pending;
+
+    assign reference = g_pol[p].u_pilot.c_ref_q;
+    assign correction = g_pol[p].u_delay.correction_q;
+    assign pending = g_pol[p].u_pilot.events_pending || g_pol[p].u_delay.events_pending;
+
+    // Once every decision's events have been applied, and none of them was
+    // withheld because the correction was off, the exit turns by c_ref.
+    `CYB_ASSERT(ExitCorrectionIsReference,
+                (&correction_on_q && !pending) |-> (correction == reference), clk_tick, rst_dp_n)
+    `CYB_COVER(CorrectionCaughtUp, &correction_on_q && !pending && (reference != '0), clk_tick,
+               rst_dp_n)
+  end
+`endif
+
   `CYB_COVER(FrameStartLeaves, out_frame_start_o, clk_i, rst_dp_n)
   `CYB_COVER(SlipLeaves, out_slip_o != '0, clk_i, rst_dp_n)
   `CYB_COVER(TakeAfterGap, take && !fresh_q, clk_i, rst_dp_n)

@@ -149,6 +149,18 @@ module cyb_cpr_delay
   assign slip_o        = slip_q;
   assign lock_o        = lock_q[OUT_DEPTH];
 
+`ifndef SYNTHESIS
+  // events and restarts not yet applied at the exit, for the top's checks
+  logic events_pending;
+
+  always_comb begin
+    events_pending = (u_queue.count_q != '0);
+    for (int unsigned depth = EVENT_DEPTH + 1; depth <= ExitDepth; depth++) begin
+      events_pending |= restart_q[depth].valid;
+    end
+  end
+`endif
+
   // Assertions
 
   `CYB_ASSERT(SecondEventAfterFirst,

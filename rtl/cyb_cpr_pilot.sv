@@ -613,6 +613,15 @@ module cyb_cpr_pilot
 
   assign event_o = event_q;
 
+`ifndef SYNTHESIS
+  // decisions not yet handed to the delay line, for the top's checks
+  logic events_pending;
+
+  assign events_pending = decide_issue_q || decide_restart_q || locate_issue_q ||
+      locate_restart_q || (limit_issue_q != '0) || (limit_restart_q != '0) || event_q.valid ||
+      event_q.restart;
+`endif
+
   `CYB_ASSERT(EventBackInRange, event_q.valid |-> (event_q.back <= BACK_W'(BACK_LIMIT)), clk_i,
               rst_ni)
   `CYB_ASSERT(EventLaneInRange, event_q.valid |-> (event_q.lane < lane_t'(LANES)), clk_i, rst_ni)
