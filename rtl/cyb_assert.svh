@@ -6,6 +6,11 @@
 // A check is off unless the reset was sampled high, so an X reset out of the
 // synchronizer at power-up, or the edge where the reset releases, never fires
 // it.
+//
+// A testbench that starts from a random state must also keep assertions off
+// until every reset input has been low for the synchronizer's stages. Before
+// that, a synchronizer that starts at 1 shows a released reset over random
+// state.
 `ifndef SYNTHESIS
 `define CYB_ASSERT(name, prop, clk, rst_n) \
   name : assert property (@(posedge clk) disable iff ($sampled(rst_n) !== 1'b1) (prop)) \
