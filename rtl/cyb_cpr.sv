@@ -327,26 +327,35 @@ module cyb_cpr
   end
 
 `ifndef SYNTHESIS
-  // Correction of the cycles from the pilot unit's entry to the exit, which
-  // the datapath does not carry.
+  // Correction and frame starts of the cycles from the pilot unit's entry to
+  // the exit, which the datapath does not carry.
   logic [OUT_DEPTH-1:ROT_DEPTH+1] correction_on_q;
+  logic [OUT_DEPTH-1:ROT_DEPTH+1] accepted_q;
 
   always_ff @(posedge clk_tick or negedge rst_dp_n) begin
     if (!rst_dp_n) begin
       correction_on_q <= {(OUT_DEPTH - ROT_DEPTH - 1) {SETTINGS_RESET.corr_en}};
+      accepted_q <= '0;
     end else begin
       correction_on_q <= {correction_on_q[OUT_DEPTH-2:ROT_DEPTH+1], settings_at[ROT_DEPTH].corr_en};
+      accepted_q <= {accepted_q[OUT_DEPTH-2:ROT_DEPTH+1], info_at[ROT_DEPTH].accepted};
     end
   end
 
   for (genvar p = 0; p < NUM_POL; p++) begin : g_pol_check
-    quad_t reference;
-    quad_t correction;
-    logic  pending;
+    quad_t                           reference;
+    quad_t                           correction;
+    logic                            pending;
+    vote_t                           entry_t;
+    logic                            entry_corr_en;
+    logic  [OUT_DEPTH-1:ROT_DEPTH+1] line_bypass;
 
     assign reference = g_pol[p].u_pilot.c_ref_q;
     assign correction = g_pol[p].u_delay.correction_q;
     assign pending = g_pol[p].u_pilot.events_pending || g_pol[p].u_delay.events_pending;
+    assign entry_t = g_pol[p].u_pilot.entry_t_q;
+    assign entry_corr_en = g_pol[p].u_pilot.entry_corr_en_q;
+    assign line_bypass = g_pol[p].u_delay.bypass_q;
 
     // Once every decision's events have been applied, and none of them was
     // withheld because the correction was off, the exit turns by c_ref.
@@ -354,6 +363,20 @@ module cyb_cpr
                 (&correction_on_q && !pending) |-> (correction == reference), clk_tick, rst_dp_n)
     `CYB_COVER(CorrectionCaughtUp, &correction_on_q && !pending && (reference != '0), clk_tick,
                rst_dp_n)
+
+    // the pilot unit's settings at its entry register
+    `CYB_ASSERT(PilotSettingsChangeAtFrameStart,
+                (ticks_q > TICKS_W'(ROT_DEPTH + 1) && {entry_t, entry_corr_en} != $past(
+                    {entry_t, entry_corr_en}
+                )) |-> accepted_q[ROT_DEPTH+1],
+                clk_tick, rst_dp_n)
+
+    for (genvar d = ROT_DEPTH + 1; d < OUT_DEPTH; d++) begin : g_line_check
+      `CYB_ASSERT(
+          BypassChangesAtFrameStart,
+          (ticks_q > TICKS_W'(d) && line_bypass[d] != $past(line_bypass[d])) |-> accepted_q[d],
+          clk_tick, rst_dp_n)
+    end
   end
 `endif
 
