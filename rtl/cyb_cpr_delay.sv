@@ -80,11 +80,6 @@ module cyb_cpr_delay
   // A restart lies at lane 0 of the deciding cycle itself, which stands at
   // depth 16 beside its event, so it rides down the line with that cycle
   // instead of taking a place in the queue.
-  typedef struct packed {
-    logic  valid;
-    quad_t value;
-  } restart_t;
-
   restart_t [ExitDepth:EVENT_DEPTH+1] restart_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -153,6 +148,18 @@ module cyb_cpr_delay
   assign frame_start_o = frame_start_q[OUT_DEPTH];
   assign slip_o        = slip_q;
   assign lock_o        = lock_q[OUT_DEPTH];
+
+`ifndef SYNTHESIS
+  // events and restarts not yet applied at the exit, for the top's checks
+  logic events_pending;
+
+  always_comb begin
+    events_pending = (u_queue.count_q != '0);
+    for (int unsigned depth = EVENT_DEPTH + 1; depth <= ExitDepth; depth++) begin
+      events_pending |= restart_q[depth].valid;
+    end
+  end
+`endif
 
   // Assertions
 

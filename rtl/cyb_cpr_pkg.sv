@@ -25,28 +25,33 @@ package cyb_cpr_pkg;
   localparam int unsigned PHASE_W = $clog2(PHASES);
   localparam int unsigned PHASE_MID = PHASES / 2;
   localparam int unsigned ROT_FRAC = 8;
-  localparam int unsigned ROT_CONST_W = 10;
-  localparam int unsigned ROT_W = 9;  // test rotation, -182 to 181
+  localparam int unsigned ROT_CONST_W = $clog2((1 << ROT_FRAC) + 1) + 1;  // -181 to 256
+  // A turn keeps the magnitude, so a rotated component stays within sqrt(2)
+  // of the sample range (-182 to 181 with rounding).
+  localparam int unsigned ROT_W = SAMPLE_W + 1;
 
   // distances and sums
   localparam int signed ERR_MAX = 15;
-  localparam int unsigned ERR_MAG_W = 4;
-  localparam int unsigned DIST_W = 9;  // 0 to 450
-  localparam int unsigned METRIC_W = 13;  // 16 distances, 0 to 7,200
+  localparam int unsigned ERR_MAG_W = $clog2(ERR_MAX + 1);
+  localparam int unsigned DIST_W = $clog2(2 * ERR_MAX * ERR_MAX + 1);  // 0 to 450
+  localparam int unsigned METRIC_W = $clog2(SUB * 2 * ERR_MAX * ERR_MAX + 1);  // 0 to 7,200
   localparam int unsigned K_MAX = 3;
-  localparam int unsigned WINDOW_W = 16;  // 7 sums, 0 to 50,400
+  // 2K + 1 sums, 0 to 50,400
+  localparam int unsigned WINDOW_W = $clog2((2 * K_MAX + 1) * SUB * 2 * ERR_MAX * ERR_MAX + 1);
 
   // unwrapping, pilots and detection
-  localparam int unsigned QUAD_W = 2;
+  localparam int unsigned QUADRANTS = 4;
+  localparam int unsigned QUAD_W = $clog2(QUADRANTS);
   localparam int unsigned SEED_W = 15;
   localparam int unsigned FRAME_W = 16;
-  localparam int unsigned VOTE_W = 4;
   localparam int unsigned HISTORY = 8;
+  localparam int unsigned VOTE_W = $clog2(HISTORY + 1);
   localparam int unsigned PILOT_SLOTS = 4;  // lanes 0, 28, 56, 84
   localparam int unsigned PILOT_SPACING = 28;
-  localparam int unsigned PILOT_COUNT_W = 3;
+  localparam int unsigned SLOT_W = $clog2(PILOT_SLOTS);
+  localparam int unsigned PILOT_COUNT_W = $clog2(PILOT_SLOTS + 1);
   localparam int unsigned BACK_LIMIT = 16;
-  localparam int unsigned BACK_W = 5;
+  localparam int unsigned BACK_W = $clog2(BACK_LIMIT + 2);  // ages reach BACK_LIMIT + 1
   localparam int unsigned QUEUE_DEPTH = 20;
 
   // pipeline depths, in ticks. A register at depth d holds input cycle n
@@ -61,6 +66,9 @@ package cyb_cpr_pkg;
   localparam int unsigned DECIDE_DEPTH = DET_TICKS + 1;
   localparam int unsigned EVENT_DEPTH = 16;
   localparam int unsigned OUT_DEPTH = LAT_TICKS + 1;
+
+  // resets
+  localparam int unsigned RESET_STAGES = 2;
 
   // APB
   localparam int unsigned APB_AW = 12;
@@ -105,7 +113,7 @@ package cyb_cpr_pkg;
     PSEL_224 = 2'd3
   } psel_e;
 
-  typedef logic [1:0] k_t;
+  typedef logic [$clog2(K_MAX+1)-1:0] k_t;
   typedef logic [VOTE_W-1:0] vote_t;
   typedef logic [FRAME_W-1:0] frame_len_t;
   typedef logic [SEED_W-1:0] seed_t;
@@ -161,6 +169,13 @@ package cyb_cpr_pkg;
     logic [2*PILOT_SLOTS-1:0] sign_y;
   } frame_info_t;
 
+  // flywheel state of the frame unit
+  typedef enum logic [1:0] {
+    FRAMING_NONE      = 2'd0,
+    FRAMING_CONFIRMED = 2'd1,
+    FRAMING_DOUBT     = 2'd2
+  } framing_e;
+
   // framing events of one tick, for the counters
   typedef struct packed {
     logic accepted;
@@ -182,6 +197,36 @@ package cyb_cpr_pkg;
     logic              restart;
     quad_t             restart_value;
   } cpr_event_t;
+
+  // restart carried down the delay line with its own cycle
+  typedef struct packed {
+    logic  valid;
+    quad_t value;
+  } restart_t;
+
+  // pilot and step positions in the detector's history
+  typedef logic [BACK_W-1:0] age_t;
+  typedef logic [SLOT_W-1:0] pilot_slot_t;
+  typedef logic [SUB_W-1:0] sub_index_t;
+
+  typedef struct packed {
+    age_t        age;
+    pilot_slot_t slot;
+  } pilot_mark_t;
+
+  typedef struct packed {
+    logic       valid;
+    age_t       age;
+    sub_index_t sub;
+  } step_mark_t;
+
+  // interval of one pilot, which begins after the previous pilot position
+  typedef struct packed {
+    pilot_mark_t previous;
+    pilot_mark_t pilot;
+    step_mark_t  down;
+    step_mark_t  up;
+  } pilot_interval_t;
 
   // detector decisions of one cycle and polarization, for the counters
   typedef struct packed {
@@ -353,6 +398,20 @@ package cyb_cpr_pkg;
     out = state[SEED_W-1] ^ state[SEED_W-2];
     prbs_step = {state[SEED_W-2:0], out, out};
   endfunction
+
+  // V in 1 to HISTORY, and V/2 < T <= V
+  function automatic logic votes_legal(vote_t v, vote_t t);
+    votes_legal = (v != '0) && (v <= vote_t'(HISTORY)) && (t <= v) && ({t, 1'b0} > {1'b0, v});
+  endfunction
+
+  // A set that software can make active. K, P and the control bits take
+  // every value, so they are not read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic settings_legal(settings_t settings);
+    settings_legal = votes_legal(settings.v, settings.t) && (settings.f != '0) &&
+        (settings.seed_x != '0) && (settings.seed_y != '0);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // the pilot period in symbols
   function automatic int unsigned pilot_period(psel_e psel);
