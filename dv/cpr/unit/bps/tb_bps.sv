@@ -3,15 +3,15 @@
 module tb_bps
   import cyb_cpr_pkg::*;
 (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic [     LANES*2*SAMPLE_W-1:0]    sym_i,
-    input  logic [                      1:0]    k_i,
-    output logic [      NUM_SUB*PHASE_W-1:0]    b_o,
-    output logic [       NUM_SUB*QUAD_W-1:0]    q_o,
-    output logic [              NUM_SUB-1:0]    up_o,
-    output logic [              NUM_SUB-1:0]    down_o,
-    output logic [   $bits(metric_cycle_t)-1:0] metric_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic [     LANES*2*SAMPLE_W-1:0] sym_i,
+    input  logic [                      1:0] k_i,
+    output logic [      NUM_SUB*PHASE_W-1:0] b_o,
+    output logic [       NUM_SUB*QUAD_W-1:0] q_o,
+    output logic [              NUM_SUB-1:0] up_o,
+    output logic [              NUM_SUB-1:0] down_o,
+    output logic [$bits(metric_cycle_t)-1:0] metric_o
 );
 
   sym_lanes_t    sym;
