@@ -126,7 +126,8 @@ cov_ctrl_unit:
 cov_bch_lane:
 	$(call cov_run,$@,$(COV_LANE) $(BCH_RUN_ARGS))
 
-COVERAGE_RUNS += $(COV_TOP_RUNS) $(COV_HIHO_RUNS) $(COV_FRONT_RUNS) cov_ctrl_unit cov_bch_lane
+COV_DECODER_RUNS := $(COV_TOP_RUNS) $(COV_HIHO_RUNS) $(COV_FRONT_RUNS) cov_ctrl_unit cov_bch_lane
+COVERAGE_RUNS += $(COV_DECODER_RUNS)
 
 .PHONY: $(COVERAGE_RUNS) coverage-merge coverage-lines coverage-branches coverage-points
 
@@ -135,9 +136,11 @@ COVERAGE_RUNS += $(COV_TOP_RUNS) $(COV_HIHO_RUNS) $(COV_FRONT_RUNS) cov_ctrl_uni
 
 coverage-merge:
 	@$(RUN_CHECK) coverage $@ -- $(PYTHON) $(COV_SCRIPT) merge --data $(COV_DATA) \
-	  --out $(COV_REPORT) --rtl $(RTL_DIR) --exclusions $(COV_EXCLUSIONS) $(COVERAGE_RUNS)
+	  --out $(COV_REPORT) --rtl $(RTL_DIR) --exclusions $(COV_EXCLUSIONS) \
+	  --covers $(COV_BINDS_TOP) -- $(COV_DECODER_RUNS)
 
 coverage-lines coverage-branches coverage-points: coverage-%: coverage-merge
 	@$(RUN_CHECK) coverage $@ -- $(PYTHON) $(COV_SCRIPT) check $* --out $(COV_REPORT)
 
 COVERAGE_REPORTS += coverage-lines coverage-branches coverage-points
+

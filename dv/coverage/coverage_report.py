@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
 """Merges the coverage runs' data and checks it against the aim.
 
-  coverage_report.py merge --data DIR --out DIR --rtl DIR --exclusions FILE RUN...
+  coverage_report.py merge --data DIR --out DIR --rtl DIR --exclusions FILE
+                           [--files PATTERN] --covers MODULE... -- RUN...
   coverage_report.py check lines|branches|points --out DIR
 """
 
 import argparse
+import fnmatch
 import glob
 import json
 import os
@@ -159,10 +161,13 @@ def point_exclusion(rules, name):
 
 # merge
 
-def rtl_path(raw, rtl_dir):
-    """Repository path of an RTL source, or None for testbench and generated files."""
+def rtl_path(raw, rtl_dir, pattern):
+    """Repository path of an RTL source that the report counts, or None for
+    testbench and generated files and for sources outside the pattern."""
     full = os.path.realpath(raw)
     if os.path.dirname(full) != rtl_dir or not full.endswith(".sv"):
+        return None
+    if not fnmatch.fnmatch(os.path.basename(full), pattern):
         return None
     return os.path.relpath(full)
 
@@ -177,7 +182,10 @@ def cover_name(point):
 
 def merge(args):
     rtl_dir = os.path.realpath(args.rtl)
-    cover_dir = os.path.realpath(os.path.dirname(os.path.abspath(__file__)))
+    cover_modules = {os.path.realpath(module) for module in args.covers}
+    for module in sorted(cover_modules):
+        if not os.path.exists(module):
+            raise ReportError(f"no cover module {module}")
     shutil.rmtree(args.out, ignore_errors=True)
     os.makedirs(args.out)
 
@@ -205,7 +213,7 @@ def merge(args):
     for point in read_points(merged):
         kind = point.get("t", "")
         if kind in ("line", "branch"):
-            path = rtl_path(point["f"], rtl_dir)
+            path = rtl_path(point["f"], rtl_dir, args.files)
             if path is None:
                 continue
             hit = point["count"] > 0
@@ -219,7 +227,7 @@ def merge(args):
                 arms[arm] = arms.get(arm, False) or hit
         elif kind in ("user", "covergroup"):
             source = os.path.realpath(point["f"])
-            if os.path.dirname(source) not in (rtl_dir, cover_dir):
+            if source not in cover_modules and rtl_path(source, rtl_dir, args.files) is None:
                 continue
             entry = covers.setdefault(cover_name(point), [0, 0, 0])
             entry[0] += point["count"]
@@ -229,7 +237,7 @@ def merge(args):
             raise ReportError(f"unexpected point type {kind!r} in {point.get('f')}")
 
     # every cover module must have reached the data
-    for module in sorted(glob.glob(os.path.join(cover_dir, "*_cover.sv"))):
+    for module in sorted(cover_modules):
         stem = os.path.splitext(os.path.basename(module))[0]
         if not any(name.startswith(stem + ".") for name in covers):
             raise ReportError(f"no cover point of {stem} in the data")
@@ -328,6 +336,10 @@ def main():
     merge_args.add_argument("--out", required=True)
     merge_args.add_argument("--rtl", required=True)
     merge_args.add_argument("--exclusions", required=True)
+    merge_args.add_argument("--files", default="*.sv",
+                            help="RTL file names counted, as a shell pattern")
+    merge_args.add_argument("--covers", nargs="+", required=True,
+                            help="cover modules whose points the report holds")
     merge_args.add_argument("runs", nargs="+")
     check_args = commands.add_parser("check")
     check_args.add_argument("figure", choices=["lines", "branches", "points"])
