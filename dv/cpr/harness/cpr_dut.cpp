@@ -4,6 +4,9 @@
 
 #include "Vcyb_cpr.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "coverage_dump.h"
+#endif
 
 namespace cpr {
 namespace top {
@@ -99,7 +102,14 @@ void Dut::assertions(bool on) { impl_->context->assertOn(on); }
 
 bool Dut::assertion_failed() const { return impl_->context->gotError(); }
 
-void Dut::final() { impl_->top->final(); }
+// The counters are written before final(), which frees the separately
+// Verilated metric blocks' models and with them their counters.
+void Dut::final() {
+#if VM_COVERAGE
+  coverage_dump(impl_->context.get());
+#endif
+  impl_->top->final();
+}
 
 }  // namespace top
 }  // namespace cpr

@@ -65,6 +65,7 @@ $(CPR_HARNESS_BUILD)/rtl/verilated.stamp: $(CPR_HARNESS_LIST) $(CPR_HARNESS_RTL)
 	  --assert --x-assign unique --x-initial unique --hierarchical -MAKEFLAGS "$(CPR_HARNESS_OPT)" \
 	  -Wno-fatal -Wno-lint -Wno-style -Mdir $(@D)/obj -o $(abspath $(CPR_HARNESS_BIN)) \
 	  -I$(abspath $(dir $(CPR_HARNESS_LIST))) $(CPR_HARNESS_VLT) -F $(CPR_HARNESS_LIST) \
+	  $(CPR_HARNESS_COVERAGE_FLAGS) \
 	  -CFLAGS "-std=c++17 -I$(abspath $(CPR_HARNESS_SRC)) -I$(abspath $(CPR_HARNESS_MODEL))" \
 	  -LDFLAGS "$(abspath $(CPR_MODEL_LIB))" \
 	  $(abspath $(CPR_HARNESS_SRCS)) >$(@D)/build.log 2>&1 \
@@ -80,12 +81,14 @@ $(CPR_HARNESS_BIN): $(CPR_HARNESS_BUILD)/rtl/verilated.stamp $(CPR_HARNESS_SRCS)
 
 cpr-harness-build: $(CPR_HARNESS_BIN)
 
-# each test is a target that prints "PASS <name>" or "FAIL <name>"
+# each test is a target that prints "PASS <name>" or "FAIL <name>". The
+# coverage fragment, where it is included, instruments the build and names
+# each test's coverage data.
 $(CPR_TOP_TESTS): %: $(CPR_HARNESS_BIN)
-	@$< +test=$@ +seed=$(CPR_HARNESS_SEED)
+	@$(CPR_HARNESS_COVERAGE_ENV) $< +test=$@ +seed=$(CPR_HARNESS_SEED)
 
 cpr_top_soak_random_start: $(CPR_HARNESS_BIN)
-	@$< +test=cpr_top_soak +name=$@ +seed=2 +init=random
+	@$(CPR_HARNESS_COVERAGE_ENV) $< +test=cpr_top_soak +name=$@ +seed=2 +init=random
 
 cpr-harness-test:
 	@rm -rf $(CHECK_DIR)/cpr-harness
