@@ -13,6 +13,9 @@
 
 #include "Vtb_delay.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "coverage_dump.h"
+#endif
 
 namespace {
 
@@ -249,7 +252,12 @@ class Bench {
     top_->rst_ni = 1;
     top_->eval();
   }
-  ~Bench() { top_->final(); }
+  ~Bench() {
+#if VM_COVERAGE
+    coverage_dump(context_);
+#endif
+    top_->final();
+  }
 
   void drive_stream(const Lanes& lanes, bool bypass, bool frame_start) {
     for (int w = 0; w < kLanes / 2; w++) {

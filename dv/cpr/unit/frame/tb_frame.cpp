@@ -13,6 +13,9 @@
 #include "Vtb_frame.h"
 #include "frame_ref.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "coverage_dump.h"
+#endif
 
 namespace {
 
@@ -182,7 +185,12 @@ class Bench {
     top_->adv_i = 0;
     top_->eval();
   }
-  ~Bench() { top_->final(); }
+  ~Bench() {
+#if VM_COVERAGE
+    coverage_dump(context_);
+#endif
+    top_->final();
+  }
 
   void drive(bool adv, bool frame_start, const Settings& s, int epoch) {
     top_->adv_i = adv;

@@ -16,6 +16,9 @@
 #include "Vtb_pilot.h"
 #include "frame_ref.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "coverage_dump.h"
+#endif
 
 namespace {
 
@@ -687,7 +690,12 @@ class Bench {
     top_->rst_ni = 1;
     top_->eval();
   }
-  ~Bench() { top_->final(); }
+  ~Bench() {
+#if VM_COVERAGE
+    coverage_dump(context_);
+#endif
+    top_->final();
+  }
 
   void drive(const CycleIn& in) {
     top_->framed_i = in.info.framed;
