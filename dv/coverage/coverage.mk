@@ -144,3 +144,126 @@ coverage-lines coverage-branches coverage-points: coverage-%: coverage-merge
 
 COVERAGE_REPORTS += coverage-lines coverage-branches coverage-points
 
+# ---------------------------------------------------------------------------
+# carrier recovery, reported apart from the decoder
+#
+# Only the carrier recovery's own sources (cyb_cpr*.sv) are counted, so the
+# shared reset synchronizer and clock gate stay with the decoder's figures.
+# make coverage-cpr runs this part alone, as its own check group.
+
+COV_CPR_REPORT := $(COV_BUILD)/cpr_report
+COV_CPR_EXCLUSIONS := $(COV_SRC)/cpr_exclusions.txt
+COV_CPR_UNITS := cyb_cpr cyb_cpr_ctrl cyb_cpr_frame cyb_cpr_estimate cyb_cpr_pilot cyb_cpr_delay \
+	cyb_cpr_queue
+COV_BINDS_CPR := $(call cov_binds,$(COV_CPR_UNITS))
+COV_CPR_GROUP ?= coverage
+COV_CPR_CONFIG := $(COV_SRC)/cpr_coverage.vlt
+COV_CPR_FLAGS := $(COV_FLAGS) $(COV_CPR_CONFIG)
+
+# The top-level tests run on the harness's own build, instrumented as the
+# decoder's is and off for a mutant's copy.
+COVERAGE_CPR ?= $(COVERAGE_TOP)
+COV_CPR_TOP := $(CPR_HARNESS_BIN)
+
+ifeq ($(COVERAGE_CPR),on)
+CPR_HARNESS_COVERAGE_FLAGS = $(COV_CPR_FLAGS) $(COV_BINDS_CPR)
+CPR_HARNESS_COVERAGE_ENV = mkdir -p $(COV_DATA) && rm -f $(COV_DATA)/cov_$@.*.dat && \
+	CYB_COVERAGE_PREFIX=$(abspath $(COV_DATA))/cov_$@
+$(CPR_HARNESS_BUILD)/rtl/verilated.stamp: $(COV_BINDS_CPR) $(COV_SRC)/coverage_dump.h $(COV_CONFIG) \
+    $(COV_CPR_CONFIG)
+endif
+
+COV_CPR_TOP_RUNS := $(addprefix cov_,$(CPR_TOP_ALL))
+$(COV_CPR_TOP_RUNS): cov_%:
+	@if [[ -n $$(find $(COV_DATA) -name '$@.*.dat' -newer $(COV_CPR_TOP) 2>/dev/null) ]] && \
+	    grep -qx PASS $(CHECK_DIR)/test/$*.result 2>/dev/null; then \
+	  echo "data of make test, $$(ls $(COV_DATA)/$@.*.dat | wc -l) file(s)"; echo "PASS $@"; \
+	else \
+	  if $(MAKE) --no-print-directory $* && ls $(COV_DATA)/$@.*.dat >/dev/null 2>&1; then \
+	    echo "PASS $@"; else echo "FAIL $@"; exit 1; fi; \
+	fi
+
+# register block unit test
+COV_CPR_CTRL := $(COV_BUILD)/cpr_ctrl/sim
+$(COV_CPR_CTRL): $(CPR_CTRL_RTL) $(CPR_CTRL_DIR)/cpr_ctrl_tb_pkg.sv $(CPR_CTRL_DIR)/cpr_ctrl_bench.sv \
+    $(CPR_CTRL_DIR)/tb_cyb_cpr_ctrl.sv $(call cov_binds,cyb_cpr_ctrl) $(COV_CONFIG) $(COV_CPR_CONFIG)
+	@mkdir -p $(@D)
+	@$(call cov_timed,$(@D)) $(COV_VERILATOR) $(COV_CPR_CONFIG) --binary --timing --timescale 1ns/1ps \
+	  -I$(CPR_CTRL_DIR) --top-module tb_cyb_cpr_ctrl --Mdir $(@D)/obj -o $(abspath $@) \
+	  $(CPR_CTRL_RTL) $(CPR_CTRL_DIR)/cpr_ctrl_tb_pkg.sv $(CPR_CTRL_DIR)/cpr_ctrl_bench.sv \
+	  $(CPR_CTRL_DIR)/tb_cyb_cpr_ctrl.sv $(call cov_binds,cyb_cpr_ctrl) $(call cov_build_log,$(@D))
+
+cov_cpr_ctrl_unit:
+	$(call cov_run,$@,$(COV_CPR_CTRL) +seed=$(CPR_CTRL_SEED) +verilator+seed+$(CPR_CTRL_SEED) \
+	  +verilator+rand+reset+2 +verilator+coverage+file+$(COV_DATA)/$@.0.dat)
+
+# Estimator, pilot detector, delay line and frame unit tests. Each C++
+# bench writes its data before its model's final().
+#
+# $(1) unit, $(2) its RTL, $(3) further compiler flags, $(4) units bound
+define cov_cpr_unit_build
+COV_CPR_$(1) := $$(COV_BUILD)/cpr_$(1)/Vtb_$(1)
+$$(COV_CPR_$(1)): $(2) $$(wildcard $$(RTL_DIR)/cyb_cpr_*.sv) dv/cpr/unit/$(1)/tb_$(1).sv \
+    dv/cpr/unit/$(1)/tb_$(1).cpp dv/cpr/unit/frame/frame_ref.h $$(call cov_binds,$(4)) \
+    $$(COV_SRC)/coverage_dump.h $$(COV_CONFIG) $$(COV_CPR_CONFIG)
+	@mkdir -p $$(@D)
+	@$$(call cov_timed,$$(@D)) $$(COV_VERILATOR) $$(COV_CPR_CONFIG) --cc --exe --build \
+	  --top-module tb_$(1) -y $$(RTL_DIR) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
+	  -CFLAGS "-O1 -std=c++17 $(3)" -Mdir $$(@D)/obj -o $$(abspath $$@) $(2) \
+	  dv/cpr/unit/$(1)/tb_$(1).sv $$(call cov_binds,$(4)) $$(abspath dv/cpr/unit/$(1)/tb_$(1).cpp) \
+	  $$(call cov_build_log,$$(@D))
+endef
+
+$(eval $(call cov_cpr_unit_build,bps,$(CPR_BPS_RTL),,cyb_cpr_estimate))
+$(eval $(call cov_cpr_unit_build,pilot,$(CPR_PILOT_RTL),-I$(abspath dv/cpr/unit/frame),cyb_cpr_pilot))
+$(eval $(call cov_cpr_unit_build,delay,$(CPR_DELAY_RTL),,cyb_cpr_delay cyb_cpr_queue))
+$(eval $(call cov_cpr_unit_build,frame,$(CPR_FRAME_RTL),-I$(abspath dv/cpr/unit/frame),cyb_cpr_frame))
+
+cov_cpr_unit_bps:
+	$(call cov_run,$@,$(COV_CPR_bps) --name $@ --seed $(CPR_BPS_SEED) --runs $(CPR_BPS_RUNS) \
+	  --cycles $(CPR_BPS_CYCLES) +verilator+rand+reset+2 +verilator+seed+$(CPR_BPS_SEED))
+
+cov_cpr_unit_pilot:
+	$(call cov_run,$@,$(COV_CPR_pilot) --name $@ --seed $(CPR_PILOT_SEED) --random $(CPR_PILOT_RANDOM) \
+	  +verilator+rand+reset+2 +verilator+seed+$(CPR_PILOT_SEED))
+
+cov_cpr_unit_delay:
+	$(call cov_run,$@,$(COV_CPR_delay) --name $@ --seed $(CPR_DELAY_SEED) --runs $(CPR_DELAY_RUNS) \
+	  --cycles $(CPR_DELAY_CYCLES) +verilator+rand+reset+2 +verilator+seed+$(CPR_DELAY_SEED))
+
+cov_cpr_unit_frame:
+	$(call cov_run,$@,$(COV_CPR_frame) --name $@ --seed $(CPR_FRAME_SEED) --random $(CPR_FRAME_RANDOM) \
+	  +verilator+rand+reset+2 +verilator+seed+$(CPR_FRAME_SEED))
+
+COV_CPR_UNIT_RUNS := cov_cpr_ctrl_unit cov_cpr_unit_bps cov_cpr_unit_pilot cov_cpr_unit_delay \
+	cov_cpr_unit_frame
+COV_CPR_BUILDS := $(COV_CPR_TOP) $(COV_CPR_CTRL) $(COV_CPR_bps) $(COV_CPR_pilot) $(COV_CPR_delay) \
+	$(COV_CPR_frame)
+COV_CPR_RUNS := $(COV_CPR_TOP_RUNS) $(COV_CPR_UNIT_RUNS)
+COV_CPR_REPORTS := coverage-cpr-lines coverage-cpr-branches coverage-cpr-points
+
+COVERAGE_BUILDS += $(COV_CPR_BUILDS)
+COVERAGE_RUNS += $(COV_CPR_RUNS)
+COVERAGE_REPORTS += $(COV_CPR_REPORTS)
+
+.PHONY: $(COV_CPR_RUNS) coverage-cpr coverage-cpr-merge $(COV_CPR_REPORTS)
+
+coverage-cpr-merge:
+	@$(RUN_CHECK) $(COV_CPR_GROUP) $@ -- $(PYTHON) $(COV_SCRIPT) merge --data $(COV_DATA) \
+	  --out $(COV_CPR_REPORT) --rtl $(RTL_DIR) --exclusions $(COV_CPR_EXCLUSIONS) \
+	  --files 'cyb_cpr*.sv' --covers $(COV_BINDS_CPR) -- $(COV_CPR_RUNS)
+
+$(COV_CPR_REPORTS): coverage-cpr-%: coverage-cpr-merge
+	@$(RUN_CHECK) $(COV_CPR_GROUP) $@ -- $(PYTHON) $(COV_SCRIPT) check $* --out $(COV_CPR_REPORT)
+
+# the carrier recovery's part of make coverage, alone
+coverage-cpr:
+	@rm -rf $(CHECK_DIR)/coverage-cpr
+	-@$(MAKE) --no-print-directory -k -j$(TEST_JOBS) $(COV_CPR_BUILDS)
+	-@CHECK_KEEP_GOING=1 $(MAKE) --no-print-directory -k -j$(TEST_JOBS) -O \
+	  $(addprefix coverage-cpr-run-,$(COV_CPR_RUNS))
+	-@CHECK_KEEP_GOING=1 $(MAKE) --no-print-directory -k COV_CPR_GROUP=coverage-cpr $(COV_CPR_REPORTS)
+	@$(RUN_CHECK) --sum coverage-cpr
+
+coverage-cpr-run-%:
+	@$(RUN_CHECK) --expect --timeout $(TEST_TIMEOUT) coverage-cpr $* -- $(MAKE) --no-print-directory $*
