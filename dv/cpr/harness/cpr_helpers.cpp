@@ -281,6 +281,7 @@ const std::vector<TestCase>& test_cases() {
       {"cpr_top_restart_meets_slip", test_restart_meets_slip},
       {"cpr_top_events_one_cycle", test_events_one_cycle},
       {"cpr_top_acquire_quadrants", test_acquire_quadrants},
+      {"cpr_top_slip_every_cycle", test_slip_every_cycle},
       {"cpr_top_reset_datapath", test_reset_datapath},
       {"cpr_top_reset_apb", test_reset_apb},
       {"cpr_top_apb_map", test_apb_map},

@@ -90,6 +90,7 @@ void test_frame_missing(const TestRun& run);
 void test_frame_stray(const TestRun& run);
 void test_frame_moved(const TestRun& run);
 void test_acquire_quadrants(const TestRun& run);
+void test_slip_every_cycle(const TestRun& run);
 
 // settings tests
 void test_commit_frame_start(const TestRun& run);

@@ -37,7 +37,7 @@ CPR_TOP_TESTS := \
 	cpr_top_frame_missing cpr_top_frame_stray cpr_top_frame_moved \
 	cpr_top_bypass_toggle cpr_top_correction_off_jump cpr_top_restart_meets_slip \
 	cpr_top_events_one_cycle \
-	cpr_top_acquire_quadrants \
+	cpr_top_acquire_quadrants cpr_top_slip_every_cycle \
 	cpr_top_reset_datapath cpr_top_reset_apb \
 	cpr_top_apb_map cpr_top_apb_strobes cpr_top_apb_errors cpr_top_epoch_wrap \
 	cpr_top_counter_latch cpr_top_counter_clear_race cpr_top_irq_clear_race \
