@@ -37,7 +37,7 @@ CPR_TOP_TESTS := \
 	cpr_top_frame_missing cpr_top_frame_stray cpr_top_frame_moved \
 	cpr_top_bypass_toggle cpr_top_correction_off_jump cpr_top_restart_meets_slip \
 	cpr_top_events_one_cycle \
-	cpr_top_acquire_quadrants \
+	cpr_top_acquire_quadrants cpr_top_slip_every_cycle \
 	cpr_top_reset_datapath cpr_top_reset_apb \
 	cpr_top_apb_map cpr_top_apb_strobes cpr_top_apb_errors cpr_top_epoch_wrap \
 	cpr_top_counter_latch cpr_top_counter_clear_race cpr_top_irq_clear_race \
@@ -65,6 +65,7 @@ $(CPR_HARNESS_BUILD)/rtl/verilated.stamp: $(CPR_HARNESS_LIST) $(CPR_HARNESS_RTL)
 	  --assert --x-assign unique --x-initial unique --hierarchical -MAKEFLAGS "$(CPR_HARNESS_OPT)" \
 	  -Wno-fatal -Wno-lint -Wno-style -Mdir $(@D)/obj -o $(abspath $(CPR_HARNESS_BIN)) \
 	  -I$(abspath $(dir $(CPR_HARNESS_LIST))) $(CPR_HARNESS_VLT) -F $(CPR_HARNESS_LIST) \
+	  $(CPR_HARNESS_COVERAGE_FLAGS) \
 	  -CFLAGS "-std=c++17 -I$(abspath $(CPR_HARNESS_SRC)) -I$(abspath $(CPR_HARNESS_MODEL))" \
 	  -LDFLAGS "$(abspath $(CPR_MODEL_LIB))" \
 	  $(abspath $(CPR_HARNESS_SRCS)) >$(@D)/build.log 2>&1 \
@@ -80,12 +81,14 @@ $(CPR_HARNESS_BIN): $(CPR_HARNESS_BUILD)/rtl/verilated.stamp $(CPR_HARNESS_SRCS)
 
 cpr-harness-build: $(CPR_HARNESS_BIN)
 
-# each test is a target that prints "PASS <name>" or "FAIL <name>"
+# each test is a target that prints "PASS <name>" or "FAIL <name>". The
+# coverage fragment, where it is included, instruments the build and names
+# each test's coverage data.
 $(CPR_TOP_TESTS): %: $(CPR_HARNESS_BIN)
-	@$< +test=$@ +seed=$(CPR_HARNESS_SEED)
+	@$(CPR_HARNESS_COVERAGE_ENV) $< +test=$@ +seed=$(CPR_HARNESS_SEED)
 
 cpr_top_soak_random_start: $(CPR_HARNESS_BIN)
-	@$< +test=cpr_top_soak +name=$@ +seed=2 +init=random
+	@$(CPR_HARNESS_COVERAGE_ENV) $< +test=cpr_top_soak +name=$@ +seed=2 +init=random
 
 cpr-harness-test:
 	@rm -rf $(CHECK_DIR)/cpr-harness
