@@ -12,26 +12,31 @@
 
 module cyb_cpr_delay
   import cyb_cpr_pkg::*;
-(
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  sym_lanes_t stream_i,
-    input  logic       bypass_i,
-    input  logic       frame_start_i,
-    input  cpr_event_t event_i,
-    input  logic       lock_i,
-    output sym_lanes_t out_o,
-    output logic       frame_start_o,
-    output logic       slip_o,
-    output logic       lock_o
+#(
+    // lane count, reduced only for layout
+    parameter int unsigned NUM_LANES = LANES
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  sym_t       [NUM_LANES-1:0] stream_i,
+    input  logic                       bypass_i,
+    input  logic                       frame_start_i,
+    input  cpr_event_t                 event_i,
+    input  logic                       lock_i,
+    output sym_t       [NUM_LANES-1:0] out_o,
+    output logic                       frame_start_o,
+    output logic                       slip_o,
+    output logic                       lock_o
 );
 
   localparam int unsigned ExitDepth = OUT_DEPTH - 1;
   localparam int unsigned LineStart = ROT_DEPTH + 1;
   localparam int unsigned ExitEvents = 2;
 
+  typedef sym_t [NUM_LANES-1:0] lanes_t;
+
   // delay line, depths 11 to 34
-  sym_lanes_t [ExitDepth:LineStart] line_q;
+  lanes_t [ExitDepth:LineStart] line_q;
 
   always_ff @(posedge clk_i) begin
     line_q[LineStart] <= stream_i;
@@ -97,14 +102,14 @@ module cyb_cpr_delay
   // after its restart, and the queue keeps its events in order, so the
   // second event due never starts before the first and wins from its own
   // lane on.
-  quad_t             correction_q;
-  quad_t             entering;
-  quad_t [LANES-1:0] lane_correction;
+  quad_t                 correction_q;
+  quad_t                 entering;
+  quad_t [NUM_LANES-1:0] lane_correction;
 
   assign entering = restart_q[ExitDepth].valid ? restart_q[ExitDepth].value : correction_q;
 
   always_comb begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
       lane_correction[lane] = entering;
       for (int unsigned head = 0; head < ExitEvents; head++) begin
         if (event_due[head] && lane_t'(lane) >= event_lane[head]) begin
@@ -118,16 +123,16 @@ module cyb_cpr_delay
     if (!rst_ni) begin
       correction_q <= '0;
     end else begin
-      correction_q <= lane_correction[LANES-1];
+      correction_q <= lane_correction[NUM_LANES-1];
     end
   end
 
   // exit, depth 35
-  sym_lanes_t out_q;
-  logic       slip_q;
+  lanes_t out_q;
+  logic   slip_q;
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
       if (bypass_q[ExitDepth]) begin
         out_q[lane] <= line_q[ExitDepth][lane];
       end else begin
@@ -174,6 +179,7 @@ module cyb_cpr_delay
   `CYB_COVER(CoverBypassedSlip, event_due[0] && bypass_q[ExitDepth], clk_i, rst_ni)
   `CYB_COVER(CoverTwoEventsOneCycle, event_due[1], clk_i, rst_ni)
   `CYB_COVER(CoverRestartWithEvents, restart_q[ExitDepth].valid && event_due[1], clk_i, rst_ni)
-  `CYB_COVER(CoverLastLaneEvent, event_due[0] && event_lane[0] == lane_t'(LANES - 1), clk_i, rst_ni)
+  `CYB_COVER(CoverLastLaneEvent, event_due[0] && event_lane[0] == lane_t'(NUM_LANES - 1), clk_i,
+             rst_ni)
 
 endmodule
