@@ -3,8 +3,12 @@
 `timescale 1ns / 1ps
 
 module netlist_replay #(
-    parameter int unsigned IN_WIDTH  = 1,
-    parameter int unsigned OUT_WIDTH = 1
+    parameter int unsigned IN_WIDTH = 1,
+    parameter int unsigned OUT_WIDTH = 1,
+    // Benches that drive while the clock is high leave the next edge's
+    // inputs in the trace beside the outputs that stand before that edge, so
+    // the comparison then comes before the edge.
+    parameter bit COMPARE_BEFORE_EDGE = 1'b0
 ) (
     output logic                 clk_o,
     output logic [ IN_WIDTH-1:0] in_o,
@@ -34,7 +38,7 @@ module netlist_replay #(
 
   // +trace= names the trace and +name= the check. The trace holds one line
   // a clock cycle: the inputs of a rising edge, then the outputs that edge
-  // produced in the RTL run.
+  // produced in the RTL run, or the outputs just before it.
   initial begin
     clk_o      = 1'b0;
     in_o       = 'x;
@@ -52,9 +56,11 @@ module netlist_replay #(
       end
       in_o       = next_in;
       expected_o = next_expected;
-      #1 clk_o = 1'b1;
       #1;
-      compare();
+      if (COMPARE_BEFORE_EDGE) compare();
+      clk_o = 1'b1;
+      #1;
+      if (!COMPARE_BEFORE_EDGE) compare();
       clk_o = 1'b0;
     end
     $fclose(file);
