@@ -7,6 +7,8 @@ NETLIST_SEED ?= 1
 NETLIST_TIMEOUT ?= $(TEST_TIMEOUT)
 PNR_NETLIST_TESTS := pnr-netlist-cyb_ctrl pnr-netlist-front pnr-netlist-bch_lane pnr-netlist-hiho \
 	pnr-netlist-soft_stage
+PNR_NETLIST_TESTS += pnr-netlist-cyb_cpr_ctrl pnr-netlist-cpr_frame pnr-netlist-cpr_pilot \
+	pnr-netlist-cpr_delay pnr-netlist-cpr_bps
 
 .PHONY: pnr-netlist $(PNR_NETLIST_TESTS) pnr-netlist-table
 
@@ -224,6 +226,106 @@ pnr-netlist-soft_stage:
 	    +verilator+seed+$(NETLIST_SOFT_SEED))'
 	@$(call netlist_replay_check,netlist-soft_stage,$(NETLIST_SOFT_DIR)/trace/ports.trace,\
 	  $(NETLIST_SOFT_DIR)/files.f,tb_soft_stage_netlist)
+
+# ---------------------------------------------------------------------------
+# Carrier recovery register block: the layout run's synthesis netlist,
+# renamed and wrapped by cpr_ctrl_netlist.sv, under the unit testbench of
+# cyb_cpr_ctrl. The bench loads two counters by force, and the wrapper
+# passes those loads to the netlist's flops by the forces that
+# cpr_ctrl_loads.awk writes.
+
+NETLIST_CPR_CTRL_DIR := $(NETLIST_DIR)/cyb_cpr_ctrl
+
+pnr-netlist-cyb_cpr_ctrl:
+	@rm -rf $(NETLIST_CPR_CTRL_DIR)
+	@mkdir -p $(NETLIST_CPR_CTRL_DIR)
+	@sed 's/^module cyb_cpr_ctrl(/module cyb_cpr_ctrl_netlist(/' \
+	  $(PNR_DIR)/cyb_cpr_ctrl/synth/cyb_cpr_ctrl.v >$(NETLIST_CPR_CTRL_DIR)/cyb_cpr_ctrl_netlist.v
+	@CHECK_KEEP_GOING=1 $(RUN_CHECK) pnr-netlist loads-cyb_cpr_ctrl -- bash -c '\
+	  awk -f dv/netlist/cpr_ctrl_loads.awk $(NETLIST_CPR_CTRL_DIR)/cyb_cpr_ctrl_netlist.v \
+	    >$(NETLIST_CPR_CTRL_DIR)/cpr_ctrl_loads.svh'
+	@printf '%s\n' $(abspath $(NETLIST_CELLS)) $(abspath $(NETLIST_CPR_CTRL_DIR)/cyb_cpr_ctrl_netlist.v) \
+	  +incdir+$(abspath $(RTL_DIR)) +incdir+$(abspath dv/cpr/unit/ctrl) +incdir+$(abspath $(NETLIST_CPR_CTRL_DIR)) \
+	  $(abspath $(RTL_DIR)/cyb_cpr_pkg.sv $(RTL_DIR)/cyb_reset_sync.sv dv/netlist/cpr_ctrl_netlist.sv \
+	    dv/cpr/unit/ctrl/cpr_ctrl_tb_pkg.sv dv/cpr/unit/ctrl/cpr_ctrl_bench.sv \
+	    dv/cpr/unit/ctrl/tb_cyb_cpr_ctrl.sv) >$(NETLIST_CPR_CTRL_DIR)/files.f
+	@$(RUN_CHECK) --timeout $(NETLIST_TIMEOUT) pnr-netlist netlist-cyb_cpr_ctrl -- bash -c '\
+	  $(call netlist_run,$(NETLIST_CPR_CTRL_DIR)/files.f,tb_cyb_cpr_ctrl,+seed=$(NETLIST_SEED)) \
+	    >$(NETLIST_CPR_CTRL_DIR)/run.log 2>&1; status=$$?; \
+	  grep -E "^(PASS|FAIL) |^run time" $(NETLIST_CPR_CTRL_DIR)/run.log; \
+	  [[ $$status -eq 0 ]] && grep -q "^PASS " $(NETLIST_CPR_CTRL_DIR)/run.log && \
+	    ! grep -q "^FAIL " $(NETLIST_CPR_CTRL_DIR)/run.log'
+
+# ---------------------------------------------------------------------------
+# Carrier recovery units under their C++ unit tests: the framer, the pilot
+# detector, the delay line, and the seven metrics with the estimator.
+#
+# Each bench top (tb_<unit>) is built once more with cpr_<unit>_record.sv
+# bound to it, and tb_cpr_<unit>_netlist.sv instantiates the same bench top
+# over the netlists, so the framer keeps its clock gate from the bench. The
+# benches drive while the clock is high, so the replay compares before each
+# edge. The framer and pilot detector are the layout runs' netlists. The
+# delay line, the metric and the estimator are synthesized here at full
+# size, because the benches run 112 lanes.
+
+NETLIST_CPR_UNITS := frame pilot delay bps
+NETLIST_CPR_FLAGS_frame := -I$(abspath dv/cpr/unit/frame)
+NETLIST_CPR_FLAGS_pilot := -I$(abspath dv/cpr/unit/frame)
+NETLIST_CPR_ARGS_frame = --seed $(CPR_FRAME_SEED) --random $(CPR_FRAME_RANDOM)
+NETLIST_CPR_ARGS_pilot = --seed $(CPR_PILOT_SEED) --random $(CPR_PILOT_RANDOM)
+NETLIST_CPR_ARGS_delay = --seed $(CPR_DELAY_SEED) --runs $(CPR_DELAY_RUNS) --cycles $(CPR_DELAY_CYCLES)
+NETLIST_CPR_ARGS_bps = --seed $(CPR_BPS_SEED) --runs $(CPR_BPS_RUNS) --cycles $(CPR_BPS_CYCLES)
+NETLIST_CPR_SEED_frame = $(CPR_FRAME_SEED)
+NETLIST_CPR_SEED_pilot = $(CPR_PILOT_SEED)
+NETLIST_CPR_SEED_delay = $(CPR_DELAY_SEED)
+NETLIST_CPR_SEED_bps = $(CPR_BPS_SEED)
+NETLIST_CPR_RTL_frame = $(CPR_FRAME_RTL)
+NETLIST_CPR_RTL_pilot = $(CPR_PILOT_RTL)
+NETLIST_CPR_RTL_delay = $(CPR_DELAY_RTL)
+NETLIST_CPR_RTL_bps = $(CPR_BPS_RTL)
+NETLIST_CPR_SOURCES_frame := $(RTL_DIR)/cyb_clock_gate.sv
+
+netlist_cpr_sim = $(NETLIST_TRACE_DIR)/cpr_$(1)/Vtb_$(1)
+netlist_cpr_synth = $(NETLIST_DIR)/cpr_$(1)/$(2)/$(2).v
+NETLIST_CPR_NETLISTS_frame = $(PNR_DIR)/cyb_cpr_frame/synth/cyb_cpr_frame.v
+NETLIST_CPR_NETLISTS_pilot = $(PNR_DIR)/cyb_cpr_pilot/synth/cyb_cpr_pilot.v
+NETLIST_CPR_NETLISTS_delay = $(call netlist_cpr_synth,delay,cyb_cpr_delay)
+NETLIST_CPR_NETLISTS_bps = $(call netlist_cpr_synth,bps,cyb_cpr_metric) \
+	$(call netlist_cpr_synth,bps,cyb_cpr_estimate)
+NETLIST_CPR_SYNTH_delay := cyb_cpr_delay
+NETLIST_CPR_SYNTH_bps := cyb_cpr_metric cyb_cpr_estimate
+
+define netlist_cpr_build
+$(call netlist_cpr_sim,$(1)): $$(NETLIST_CPR_RTL_$(1)) $(wildcard $(RTL_DIR)/cyb_cpr_*.sv) \
+    dv/cpr/unit/$(1)/tb_$(1).sv dv/cpr/unit/$(1)/tb_$(1).cpp $(NETLIST_RECORD) \
+    dv/netlist/cpr_$(1)_record.sv dv/netlist/cpr_ports.svh
+	@mkdir -p $$(@D)
+	@$(VERILATOR) --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style --top-module tb_$(1) +incdir+$(RTL_DIR) +incdir+dv/netlist \
+	  -y $(RTL_DIR) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
+	  -CFLAGS "-O1 -std=c++17 $(NETLIST_CPR_FLAGS_$(1))" -Mdir $$(@D) -o Vtb_$(1) \
+	  $$(NETLIST_CPR_RTL_$(1)) dv/cpr/unit/$(1)/tb_$(1).sv $(NETLIST_RECORD) dv/netlist/cpr_$(1)_record.sv \
+	  $(abspath dv/cpr/unit/$(1)/tb_$(1).cpp) >$$(@D)/build.log 2>&1 \
+	  || { tail -n 30 $$(@D)/build.log; rm -f $$@; exit 1; }
+
+pnr-netlist-cpr_$(1):
+	@rm -rf $(NETLIST_DIR)/cpr_$(1)
+	@mkdir -p $(NETLIST_DIR)/cpr_$(1)
+	@$$(foreach u,$$(NETLIST_CPR_SYNTH_$(1)),CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(SYNTH_TIMEOUT) \
+	  pnr-netlist synth-netlist-$$(u) -- $$(call synth_command,$$(u),$(NETLIST_DIR)/cpr_$(1)/$$(u));)
+	@printf '%s\n' $(abspath $(NETLIST_CELLS)) $$(abspath $$(NETLIST_CPR_NETLISTS_$(1))) \
+	  +incdir+$(abspath $(RTL_DIR)) +incdir+$(abspath dv/netlist) \
+	  $(abspath $(RTL_DIR)/cyb_cpr_pkg.sv $(NETLIST_REPLAY) $(NETLIST_CPR_SOURCES_$(1)) \
+	    dv/cpr/unit/$(1)/tb_$(1).sv dv/netlist/tb_cpr_$(1)_netlist.sv) >$(NETLIST_DIR)/cpr_$(1)/files.f
+	@CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(NETLIST_TIMEOUT) pnr-netlist trace-cpr_$(1) -- \
+	  bash -c '$(MAKE) --no-print-directory $(call netlist_cpr_sim,$(1)) && \
+	  $$(call netlist_trace_run,$(NETLIST_DIR)/cpr_$(1)/trace,cpr_$(1),\
+	    $(abspath $(call netlist_cpr_sim,$(1))) --name cpr_$(1) $$(NETLIST_CPR_ARGS_$(1)) \
+	    +verilator+rand+reset+2 +verilator+seed+$$(NETLIST_CPR_SEED_$(1)))'
+	@$$(call netlist_replay_check,netlist-cpr_$(1),$(NETLIST_DIR)/cpr_$(1)/trace/ports.trace,\
+	  $(NETLIST_DIR)/cpr_$(1)/files.f,tb_cpr_$(1)_netlist)
+endef
+$(foreach u,$(NETLIST_CPR_UNITS),$(eval $(call netlist_cpr_build,$(u))))
 
 # ---------------------------------------------------------------------------
 # Table of the replays and simulator runs from their check logs
