@@ -1,4 +1,4 @@
-// Port lists of the carrier recovery unit benches in trace order, each input list led by the reset
+// Port lists of the carrier recovery benches in trace order, each input list led by the reset
 
 `ifndef CPR_PORTS_SVH
 `define CPR_PORTS_SVH
@@ -30,5 +30,13 @@
 `define CPR_BPS_IN rst_ni, sym_i, k_i
 
 `define CPR_BPS_OUT b_o, q_o, up_o, down_o, metric_o
+
+`define CPR_TOP_IN \
+  rst_ni, presetn_i, in_valid_i, in_frame_start_i, in_x_i, in_y_i, paddr_i, psel_i, penable_i, \
+  pwrite_i, pwdata_i, pstrb_i, pprot_i
+
+`define CPR_TOP_OUT \
+  ready_o, out_valid_o, out_frame_start_o, out_x_o, out_y_o, out_lock_o, out_slip_o, prdata_o, \
+  pready_o, pslverr_o, irq_o
 
 `endif

@@ -8,7 +8,7 @@ NETLIST_TIMEOUT ?= $(TEST_TIMEOUT)
 PNR_NETLIST_TESTS := pnr-netlist-cyb_ctrl pnr-netlist-front pnr-netlist-bch_lane pnr-netlist-hiho \
 	pnr-netlist-soft_stage
 PNR_NETLIST_TESTS += pnr-netlist-cyb_cpr_ctrl pnr-netlist-cpr_frame pnr-netlist-cpr_pilot \
-	pnr-netlist-cpr_delay pnr-netlist-cpr_bps
+	pnr-netlist-cpr_delay pnr-netlist-cpr_bps pnr-netlist-cpr_top
 
 .PHONY: pnr-netlist $(PNR_NETLIST_TESTS) pnr-netlist-table
 
@@ -326,6 +326,45 @@ pnr-netlist-cpr_$(1):
 	  $(NETLIST_DIR)/cpr_$(1)/files.f,tb_cpr_$(1)_netlist)
 endef
 $(foreach u,$(NETLIST_CPR_UNITS),$(eval $(call netlist_cpr_build,$(u))))
+
+# ---------------------------------------------------------------------------
+# Carrier recovery top at full size: one synthesis run of cyb_cpr, and one
+# top-level test recorded at the pins of the RTL and replayed on the netlist
+# from X. The harness drives while the clock is low, so the comparison
+# follows each edge. Synthesis and the replay each run under
+# /usr/bin/time, whose last line in the check's log gives the peak memory.
+
+NETLIST_CPR_TOP_DIR := $(NETLIST_DIR)/cpr_top
+NETLIST_CPR_TOP_TEST ?= cpr_top_jump_double
+NETLIST_CPR_TOP_SIM := $(NETLIST_TRACE_DIR)/cpr_top/Vcyb_cpr_top
+
+$(NETLIST_CPR_TOP_SIM): $(CPR_HARNESS_LIST) $(CPR_HARNESS_RTL) $(CPR_HARNESS_VLT) $(CPR_HARNESS_SRCS) \
+    $(CPR_HARNESS_HDRS) $(CPR_MODEL_LIB) $(NETLIST_RECORD) dv/netlist/cpr_top_record.sv \
+    dv/netlist/cpr_ports.svh
+	@mkdir -p $(@D)
+	@$(VERILATOR) --cc --exe --build -j $(JOBS) --top-module cyb_cpr --assert --x-assign unique \
+	  --x-initial unique --hierarchical -MAKEFLAGS "$(CPR_HARNESS_OPT)" -Wno-fatal -Wno-lint -Wno-style \
+	  -Mdir $(@D)/obj -o $(abspath $@) -I$(abspath $(dir $(CPR_HARNESS_LIST))) -I$(abspath dv/netlist) \
+	  $(CPR_HARNESS_VLT) -F $(CPR_HARNESS_LIST) $(NETLIST_RECORD) dv/netlist/cpr_top_record.sv \
+	  -CFLAGS "-std=c++17 -I$(abspath $(CPR_HARNESS_SRC)) -I$(abspath $(CPR_HARNESS_MODEL))" \
+	  -LDFLAGS "$(abspath $(CPR_MODEL_LIB))" $(abspath $(CPR_HARNESS_SRCS)) >$(@D)/build.log 2>&1 \
+	  || { tail -n 30 $(@D)/build.log; rm -f $@; exit 1; }
+
+pnr-netlist-cpr_top:
+	@rm -rf $(NETLIST_CPR_TOP_DIR)
+	@mkdir -p $(NETLIST_CPR_TOP_DIR)
+	@CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(SYNTH_TIMEOUT) pnr-netlist synth-netlist-cyb_cpr -- \
+	  /usr/bin/time -f "run time %e s, peak memory %M kB" \
+	  $(call synth_command,cyb_cpr,$(NETLIST_CPR_TOP_DIR)/synth)
+	@printf '%s\n' $(abspath $(NETLIST_CELLS)) $(abspath $(NETLIST_CPR_TOP_DIR)/synth/cyb_cpr.v) \
+	  +incdir+$(abspath dv/netlist) $(abspath $(RTL_DIR)/cyb_cpr_pkg.sv $(NETLIST_REPLAY) \
+	    dv/netlist/tb_cpr_top_netlist.sv) >$(NETLIST_CPR_TOP_DIR)/files.f
+	@CHECK_KEEP_GOING=1 $(RUN_CHECK) --timeout $(NETLIST_TIMEOUT) pnr-netlist trace-cpr_top -- \
+	  bash -c '$(MAKE) --no-print-directory $(NETLIST_CPR_TOP_SIM) && \
+	  $(call netlist_trace_run,$(NETLIST_CPR_TOP_DIR)/trace,$(NETLIST_CPR_TOP_TEST),\
+	    $(abspath $(NETLIST_CPR_TOP_SIM)) +test=$(NETLIST_CPR_TOP_TEST) +seed=$(CPR_HARNESS_SEED))'
+	@$(call netlist_replay_check,netlist-cpr_top,$(NETLIST_CPR_TOP_DIR)/trace/ports.trace,\
+	  $(NETLIST_CPR_TOP_DIR)/files.f,tb_cpr_top_netlist)
 
 # ---------------------------------------------------------------------------
 # Table of the replays and simulator runs from their check logs
