@@ -23,8 +23,11 @@ module cyb_cpr_estimate
   localparam int unsigned SPAN = NUM_SUB + 2 * K_MAX;
   localparam int unsigned WINDOW_MAX = (2 * K_MAX + 1) * SUB * 2 * ERR_MAX * ERR_MAX;
 
+  // low half of the carry-select adder
+  localparam int unsigned LOW_W = WINDOW_W / 2;
+
   // arg-min levels in the first tick
-  localparam int unsigned FIRST_LEVELS = 3;
+  localparam int unsigned FIRST_LEVELS = 2;
   localparam int unsigned FINALISTS = PHASES >> FIRST_LEVELS;
 
   // advances since the reset, enough to tell which depths hold the stream
@@ -43,6 +46,11 @@ module cyb_cpr_estimate
   } candidate_t;
 
   typedef candidate_t [FINALISTS-1:0] finalists_t;
+
+  typedef struct packed {
+    window_t sums;
+    window_t carries;
+  } saved_t;
 
   logic          [ FILL_W-1:0] fill_q;
   metric_cycle_t               metric_q;
@@ -94,16 +102,56 @@ module cyb_cpr_estimate
     end
   end
 
-  always_comb begin
-    int unsigned reach;
+  // K and the look-ahead metrics both arrive late in the tick from the
+  // ports. We therefore add the window of every K in carry-save form, with
+  // the look-ahead terms last, and K only picks the pair of rows that a
+  // carry-select adder resolves.
+  function automatic saved_t add_saved(saved_t a, window_t b);
+    add_saved.sums = a.sums ^ a.carries ^ b;
+    add_saved.carries = ((a.sums & a.carries) | (a.sums & b) | (a.carries & b)) << 1;
+  endfunction
 
+  function automatic window_t resolve(saved_t a);
+    logic [LOW_W:0] low;
+    logic [WINDOW_W-LOW_W-1:0] high;
+    logic [WINDOW_W-LOW_W-1:0] high_carry;
+
+    low = a.sums[LOW_W-1:0] + a.carries[LOW_W-1:0];
+    high = a.sums[WINDOW_W-1:LOW_W] + a.carries[WINDOW_W-1:LOW_W];
+    high_carry = a.sums[WINDOW_W-1:LOW_W] + a.carries[WINDOW_W-1:LOW_W] + 1'b1;
+    resolve = {low[LOW_W] ? high_carry : high, low[LOW_W-1:0]};
+  endfunction
+
+  always_comb begin
     for (int unsigned j = 0; j < NUM_SUB; j++) begin
       for (int unsigned b = 0; b < PHASES; b++) begin
-        window_d[j][b] = '0;
-        for (int unsigned m = 0; m <= 2 * K_MAX; m++) begin
-          reach = (m > K_MAX) ? m - K_MAX : K_MAX - m;
-          window_d[j][b] += (reach <= 32'(k_i)) ? WINDOW_W'(stream[j+m][b]) : '0;
+        saved_t early;
+        saved_t [K_MAX:0] rows;
+
+        for (int unsigned k = 0; k <= K_MAX; k++) begin
+          saved_t row;
+
+          // registered terms
+          if (k == 0) begin
+            early = '{sums: WINDOW_W'(stream[j+K_MAX][b]), carries: '0};
+          end else begin
+            early = add_saved(early, WINDOW_W'(stream[j+K_MAX-k][b]));
+            if (j + k < NUM_SUB) begin
+              early = add_saved(early, WINDOW_W'(stream[j+K_MAX+k][b]));
+            end
+          end
+
+          // look-ahead terms
+          row = early;
+          for (int unsigned m = 1; m <= k; m++) begin
+            if (j + m >= NUM_SUB) begin
+              row = add_saved(row, WINDOW_W'(metric_i[j+m-NUM_SUB][b]));
+            end
+          end
+          rows[k] = row;
         end
+
+        window_d[j][b] = resolve(rows[k_i]);
       end
     end
   end
