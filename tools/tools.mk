@@ -62,4 +62,4 @@ netlist_sim_command = poppy sim -nospecify --timescale 1ns/1ps -F $(1) --top $(2
 # Equivalence of a mutated copy and the RTL: $(1) unit, $(2) work folder,
 # $(3) the copy's rtl/, $(4) parameters
 mutant_equiv_command = tools/mutant_equiv.sh $(1) $(2) $(RTL_DIR) $(3) "$(4)" \
-	"$(notdir $(PKG_FILES)) asap7/$(CLOCK_GATE).sv" "$(SLOW_LIBS)"
+	"$(notdir $(PKG_FILES) $(CPR_PKG_FILES)) asap7/$(CLOCK_GATE).sv" "$(SLOW_LIBS)"
