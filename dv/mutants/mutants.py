@@ -69,12 +69,13 @@ SHARES = {
     "egress": (1, 2),
 }
 
-# The carrier recovery top has 30 rows of its own, half in control logic
+# The carrier recovery top has 30 rows of its own, half in control logic.
+# The derotator is pure datapath, so its control row goes to the estimator.
 SHARES.update(
     {
         "cpr_metric": (1, 3),
-        "cpr_estimate": (2, 3),
-        "cpr_rotate": (1, 2),
+        "cpr_estimate": (3, 2),
+        "cpr_rotate": (0, 3),
         "cpr_frame": (3, 1),
         "cpr_pilot": (3, 2),
         "cpr_delay": (2, 2),
