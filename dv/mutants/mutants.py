@@ -680,13 +680,19 @@ def run(args):
     sys.exit(0 if verdict == "killed" else 1)
 
 
+def block(row):
+    """Each top has its own 30 rows and its own two waivers."""
+    return "cpr" if row["unit"].startswith("cpr_") else "decoder"
+
+
 def waive(args):
     rows = read_table()
     row = next((row for row in rows if row["id"] == args.id), None)
     if row is None or row["status"] != "survived":
         sys.exit(f"mutant {args.id} is not a survivor")
-    if sum(item["status"] == "waived" for item in rows) >= MAX_WAIVED:
-        sys.exit(f"already {MAX_WAIVED} rows waived")
+    waived = [item for item in rows if item["status"] == "waived" and block(item) == block(row)]
+    if len(waived) >= MAX_WAIVED:
+        sys.exit(f"already {MAX_WAIVED} rows of this block waived")
     if "\t" in args.reason:
         sys.exit("a reason cannot hold a tab")
     row["status"] = "waived"
