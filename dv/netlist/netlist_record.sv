@@ -1,9 +1,13 @@
 // Port trace of a unit in its RTL unit test, for the replay on its netlist
 
 module netlist_record #(
-    parameter int unsigned IN_WIDTH  = 1,
+    parameter int unsigned IN_WIDTH = 1,
     parameter int unsigned OUT_WIDTH = 1,
-    parameter string       PATH      = "ports.trace"
+    parameter string PATH = "ports.trace",
+    // Benches that drive while the clock is high start with a rising edge,
+    // whose inputs (often the reset) would be lost, so that edge gets a line
+    // of its own.
+    parameter bit FIRST_EDGE = 1'b0
 ) (
     input logic                 clk_i,
     input logic [ IN_WIDTH-1:0] in_i,
@@ -24,6 +28,13 @@ module netlist_record #(
   // the ones that edge produced.
   always @(negedge clk_i) begin
     $fwrite(file, "%h %h\n", in_i, out_i);
+  end
+
+  bit edge_seen = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (FIRST_EDGE && !edge_seen) $fwrite(file, "%h %h\n", in_i, out_i);
+    edge_seen = 1'b1;
   end
 
   final begin
