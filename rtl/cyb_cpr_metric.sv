@@ -7,27 +7,34 @@
 
 `include "cyb_assert.svh"
 
+// The full lint pass names this hierarchical block after its parameter set
+// (cyb_cpr_metric_8), which no longer matches the file name.
+/* verilator lint_off DECLFILENAME */
 module cyb_cpr_metric
   import cyb_cpr_pkg::*;
-(
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  sym_sub_t    sym_i,
-    output metric_sub_t sum_o
+#(
+    // symbols of the sub-block, reduced only for layout
+    parameter int unsigned NUM_SYMBOLS = SUB
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  sym_t        [NUM_SYMBOLS-1:0] sym_i,
+    output metric_sub_t                   sum_o
 );
 
   // With --hierarchical, the simulator builds the 14 sub-blocks of the top
   // from one model.
   /* verilator hier_block */
 
-  // Two groups of eight symbols keep the rotation, the decision and the
-  // first adder tree within one tick, and cost fewer flops than the errors.
-  localparam int unsigned GROUPS = 2;
-  localparam int unsigned GROUP_SIZE = SUB / GROUPS;
+  // Groups of eight symbols, two at full size, keep the rotation, the
+  // decision and the first adder tree within one tick, and cost fewer flops
+  // than the errors.
+  localparam int unsigned GROUP_SIZE = SUB / 2;
+  localparam int unsigned GROUPS = NUM_SYMBOLS / GROUP_SIZE;
   localparam int unsigned GROUP_W = DIST_W + $clog2(GROUP_SIZE);
   localparam int unsigned DIST_MAX = 2 * ERR_MAX * ERR_MAX;
   localparam int unsigned GROUP_MAX = GROUP_SIZE * DIST_MAX;
-  localparam int unsigned METRIC_MAX = SUB * DIST_MAX;
+  localparam int unsigned METRIC_MAX = NUM_SYMBOLS * DIST_MAX;
 
   // decision bits: the levels repeat every 2A inside -4A to 4A
   localparam int unsigned LEVEL_BIT = $clog2(AMP);
@@ -36,11 +43,11 @@ module cyb_cpr_metric
   typedef logic [GROUP_W-1:0] group_sum_t;
   typedef group_sum_t [GROUPS-1:0] group_sums_t;
 
-  sym_sub_t                 sym_q;
-  group_sums_t [PHASES-1:0] group_d;
-  group_sums_t [PHASES-1:0] group_q;
-  metric_sub_t              sum_d;
-  metric_sub_t              sum_q;
+  sym_t        [NUM_SYMBOLS-1:0] sym_q;
+  group_sums_t [     PHASES-1:0] group_d;
+  group_sums_t [     PHASES-1:0] group_q;
+  metric_sub_t                   sum_d;
+  metric_sub_t                   sum_q;
 
   // Inside -4A to 4A the decision error is the value modulo 2A less A, so
   // we read its magnitude from the low bits. The compares of the package's
@@ -72,6 +79,10 @@ module cyb_cpr_metric
 
   if (ERR_MAX != AMP - 1 || ERR_MAG_W != LEVEL_BIT) begin : g_decision_check
     $error("cyb_cpr_metric: the error magnitude is built for ERR_MAX = A - 1");
+  end
+
+  if (NUM_SYMBOLS == 0 || NUM_SYMBOLS % GROUP_SIZE != 0) begin : g_size_check
+    $error("cyb_cpr_metric: NUM_SYMBOLS must be a multiple of %0d", GROUP_SIZE);
   end
 
   // Depth 1: symbols
