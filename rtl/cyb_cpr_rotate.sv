@@ -10,14 +10,17 @@
 
 module cyb_cpr_rotate
   import cyb_cpr_pkg::*;
-(
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  sym_lanes_t                   sym_i,
-    input  estimate_t                    est_i,
-    input  logic                         bypass_i,
-    output sym_lanes_t                   stream_o,
-    output sym_t       [PILOT_SLOTS-1:0] pilot_o
+#(
+    // lane count, reduced only for layout
+    parameter int unsigned NUM_LANES = LANES
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  sym_t      [  NUM_LANES-1:0] sym_i,
+    input  estimate_t                   est_i,
+    input  logic                        bypass_i,
+    output sym_t      [  NUM_LANES-1:0] stream_o,
+    output sym_t      [PILOT_SLOTS-1:0] pilot_o
 );
 
   localparam int unsigned ConstDepth = EST_DEPTH + 1;
@@ -29,9 +32,10 @@ module cyb_cpr_rotate
 
   typedef logic signed [ROT_CONST_W-1:0] rot_const_t;
   typedef logic signed [SumW-1:0] rot_sum_t;
+  typedef sym_t [NUM_LANES-1:0] lanes_t;
 
   // input delay, depths 1 to 9
-  sym_lanes_t [ConstDepth:1] line_q;
+  lanes_t [ConstDepth:1] line_q;
 
   always_ff @(posedge clk_i) begin
     line_q[1] <= sym_i;
@@ -86,10 +90,10 @@ module cyb_cpr_rotate
   end
 
   // rotation and saturation
-  sym_lanes_t derotated;
+  lanes_t derotated;
 
   always_comb begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
       int unsigned             sub;
       sym_t                    x;
       rot_sum_t                sum;
@@ -109,13 +113,14 @@ module cyb_cpr_rotate
   end
 
   // output register, depth 10
-  sym_lanes_t                   stream_q;
-  sym_t       [PILOT_SLOTS-1:0] pilot_q;
+  lanes_t                   stream_q;
+  sym_t   [PILOT_SLOTS-1:0] pilot_q;
 
   always_ff @(posedge clk_i) begin
     stream_q <= bypass_q ? line_q[ConstDepth] : derotated;
+    // With fewer lanes, the pilot taps wrap onto the lanes there are.
     for (int unsigned slot = 0; slot < PILOT_SLOTS; slot++) begin
-      pilot_q[slot] <= derotated[slot*PILOT_SPACING];
+      pilot_q[slot] <= derotated[(slot*PILOT_SPACING)%NUM_LANES];
     end
   end
 
@@ -134,7 +139,7 @@ module cyb_cpr_rotate
 
   always_comb begin
     derotated_in_range = 1'b1;
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
       if (derotated[lane].i == -8'sd128 || derotated[lane].q == -8'sd128) begin
         derotated_in_range = 1'b0;
       end
