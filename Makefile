@@ -327,12 +327,15 @@ $(eval $(call outside_ci,formal,FORMAL_RUNS))
 #     write and one read port, NUM_BUFS=1 of 2, WIDTH=864
 #   cyb_lrp_codeword, cyb_hiho: whole, with 160,778 and 326,388 cells at
 #     synthesis, because neither has a parameter that shrinks it
-#   cyb_cpr_ctrl, cyb_cpr_frame, cyb_cpr_pilot: whole
+#   cyb_cpr_ctrl, cyb_cpr_frame, cyb_cpr_pilot, cyb_cpr_estimate: whole
 #   cyb_cpr_delay: NUM_LANES=32 of 112, with its whole event queue
+#   cyb_cpr_rotate: NUM_LANES=32 of 112
+#   cyb_cpr_metric: NUM_SYMBOLS=8 of 16, one group of eight symbols
 
 PNR_UNITS := cyb_ctrl cyb_desc_ring cyb_bch_lane cyb_egress cyb_select_codeword \
 	cyb_window_store_bank cyb_ingress cyb_lrp_codeword cyb_hiho
-PNR_UNITS += cyb_cpr_ctrl cyb_cpr_frame cyb_cpr_pilot cyb_cpr_delay
+PNR_UNITS += cyb_cpr_ctrl cyb_cpr_frame cyb_cpr_pilot cyb_cpr_delay cyb_cpr_estimate \
+	cyb_cpr_rotate cyb_cpr_metric
 PNR_DIR := $(FLOW_DIR)/pnr
 PNR_CONFIG := syn/pnr/config.mk
 PNR_CORES ?= 4
@@ -360,8 +363,14 @@ SYNTH_MEMORY_BITS_cyb_window_store_bank := 1048576
 SYNTH_CLOCK_GATING_cyb_window_store_bank := on
 
 # The delay line at 32 lanes keeps its depth of 24 ticks and its event
-# queue, and only the lanes beside them are fewer.
+# queue, and only the lanes beside them are fewer. The derotator at 32 lanes
+# keeps the factors of all seven sub-blocks and the four pilot taps, which
+# wrap onto its lanes. The metric with eight symbols keeps one whole group,
+# so its rotation, decision and adder tree are those of full size, and only
+# the last sum adds one group instead of two.
 PNR_PARAMS_cyb_cpr_delay := NUM_LANES=32
+PNR_PARAMS_cyb_cpr_rotate := NUM_LANES=32
+PNR_PARAMS_cyb_cpr_metric := NUM_SYMBOLS=8
 
 # The egress and the selector slice are bound by their pins (7,539 and
 # 5,351), so their dies are sparser than the default of 50%.
