@@ -352,6 +352,54 @@ listed beside it.
 | `cyb_cpr_delay` with its queue (one of 2) | 99,200 | 45,185 | +148.8 | +216.0 |
 | `cyb_cpr_ctrl` | 4,508 | 1,007 | +196.0 | +269.0 |
 
+The units are laid out at 480 MHz from the config and SDC of the decoder's
+units, with the same checks (`make pnr-<unit>`). Those up to 40,000 cells at
+synthesis are laid out whole. The metric, the derotator and the delay line
+are laid out at a reduced size, set by a parameter whose default is the
+full size. The metric keeps 8 of its 16 symbols (`NUM_SYMBOLS=8`), which is
+one whole group, so its rotation, decision and adder tree are those of full
+size and only its last sum adds one group instead of two. The derotator
+and the delay line keep 32 of their 112 lanes (`NUM_LANES=32`). The
+derotator still computes the factors of all seven sub-blocks, and its four
+pilot taps wrap onto the lanes it has. The delay line keeps its depth of
+24 ticks and the whole event queue. Lanes and symbols are alike, so the
+full-size timing of the three rests on `make synth`. Slack is the worst
+slack and the total negative slack in ps, and cells include the port and
+hold buffers that the flow adds.
+
+| Unit | Size | Cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|
+| `cyb_cpr_ctrl` | whole | 4,834 | +316.2 / 0 | +18.8 / 0 | +599.5 / 0 | +13.2 / 0 | 0 | 0 | proved |
+| `cyb_cpr_frame` | whole | 941 | +655.4 / 0 | +22.2 / 0 | +754.2 / 0 | +16.0 / 0 | 0 | 0 | proved |
+| `cyb_cpr_pilot` | whole | 2,891 | +877.0 / 0 | +15.7 / 0 | +1,194.8 / 0 | +10.6 / 0 | 0 | 0 | proved |
+| `cyb_cpr_estimate` | whole | 36,586 | +100.7 / 0 | +11.4 / 0 | +786.4 / 0 | +7.9 / 0 | 0 | 0 | proved |
+| `cyb_cpr_metric` | `NUM_SYMBOLS=8` (26,641 at synthesis) | 27,818 | +83.7 / 0 | +16.8 / 0 | +1,101.5 / 0 | +9.9 / 0 | 0 | 0 | proved |
+| `cyb_cpr_rotate` | `NUM_LANES=32` (30,257 at synthesis) | 33,602 | +428.9 / 0 | +18.4 / 0 | +1,064.6 / 0 | +9.7 / 0 | 0 | 0 | proved |
+| `cyb_cpr_delay` with its queue | `NUM_LANES=32` (29,552 at synthesis) | 32,451 | +940.0 / 0 | +15.9 / 0 | +1,203.2 / 0 | +9.4 / 0 | 0 | 0 | proved |
+
+Each layout took under two minutes with `PNR_CORES=4`.
+
+Synthesized netlists run from X in the four-state simulator
+(`make pnr-netlist`, `dv/netlist/README.rst`). The register block runs under
+its own testbench. The framer, the pilot detector, the delay line at 112
+lanes, and the seven metrics with the estimator replay the pins of their
+unit tests' RTL runs. The whole top is synthesized at full size, 1,271,300
+cells in 112 s and 3.1 GB, and its netlist replays the pins of
+`cpr_top_jump_double` (355 cycles with two slips, three losses of lock and
+four acquisitions) in 20 s and 2.0 GB. Each replay left reset with every
+control output known and agreed with the RTL at every compared bit, and so
+did a replay of `cpr_top_random_gaps` (3,246 cycles) made by hand. The
+register block's run fails one test, as the known issues say.
+
+| Run | Cells | Cycles | Result |
+|---|---|---|---|
+| `cyb_cpr_ctrl` under `tb_cyb_cpr_ctrl` | 4,508 | 223,495 | fails `cpr_ctrl_counter_width`, as the RTL does in the same simulator |
+| `cyb_cpr_frame`, unit test replayed | 739 | 54,939 | pass |
+| `cyb_cpr_pilot`, unit test replayed | 2,710 | 23,726 | pass |
+| `cyb_cpr_delay`, 112 lanes, unit test replayed | 99,292 | 4,889 | pass |
+| 7 x `cyb_cpr_metric` and `cyb_cpr_estimate`, unit test replayed | 405,035 | 20,012 | pass |
+| `cyb_cpr`, `cpr_top_jump_double` replayed | 1,271,300 | 355 | pass |
+
 Verification in CI: the model's self-test (`cpr_model_test`), unit tests of
 the register block and its header (`cpr_ctrl_unit`, `cpr_ctrl_header`), of
 the metric with the estimator against a plain BPS (`cpr_unit_bps`), of the
@@ -392,7 +440,16 @@ Each line is a missed target, a failing test or a part not yet built.
   than one soft bank with one buffer, the soft stage and the top.
 - The full-size set stays outside CI, because its build alone takes 18
   minutes.
-- No synthesized netlist of the top has run a top-level test. The top at
+- The register block's netlist run fails `cpr_ctrl_counter_width` with 9
+  mismatches, and the RTL fails it the same way in the four-state
+  simulator. The bench's counter loads end one time unit after a falling
+  edge, where its report driver takes the next scheduled report, and that
+  simulator runs the driver first, so the report lands a cycle late.
+- The carrier recovery top synthesized as one run misses the layout
+  estimate by 39.6 ps (-409.9 ps with ideal clocks), on a path from a
+  metric's symbol register to its group sum, so the synthesis check of
+  `pnr-netlist-cpr_top` fails. The metric alone meets it by 32.5 ps.
+- No synthesized netlist of the decoder top has run a top-level test. The top at
   TP_LANES = 4 is at least 19.3 million cells, which needs about 70 GB to
   synthesize, so each unit's netlist runs under its own unit testbench
   instead (`make pnr-netlist`, `dv/netlist/README.rst`).
