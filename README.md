@@ -384,9 +384,9 @@ Synthesized netlists run from X in the four-state simulator
 its own testbench. The framer, the pilot detector, the delay line at 112
 lanes, and the seven metrics with the estimator replay the pins of their
 unit tests' RTL runs. The whole top is synthesized at full size, 1,271,300
-cells in 112 s and 3.1 GB, and its netlist replays the pins of
-`cpr_top_jump_double` (355 cycles with two slips, three losses of lock and
-four acquisitions) in 20 s and 2.0 GB. Each replay left reset with every
+cells in under three minutes and 3.2 GB, and its netlist replays the pins
+of `cpr_top_jump_double` (355 cycles with two slips, three losses of lock
+and four acquisitions) in 20 s and 2.0 GB. Each replay left reset with every
 control output known and agreed with the RTL at every compared bit, and so
 did a replay of `cpr_top_random_gaps` (3,246 cycles) made by hand. The
 register block's run fails one test, as the known issues say.
