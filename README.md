@@ -372,7 +372,7 @@ hold buffers that the flow adds.
 | `cyb_cpr_ctrl` | whole | 4,834 | +316.2 / 0 | +18.8 / 0 | +599.5 / 0 | +13.2 / 0 | 0 | 0 | proved |
 | `cyb_cpr_frame` | whole | 941 | +655.4 / 0 | +22.2 / 0 | +754.2 / 0 | +16.0 / 0 | 0 | 0 | proved |
 | `cyb_cpr_pilot` | whole | 2,891 | +877.0 / 0 | +15.7 / 0 | +1,194.8 / 0 | +10.6 / 0 | 0 | 0 | proved |
-| `cyb_cpr_estimate` | whole | 36,586 | +100.7 / 0 | +11.4 / 0 | +786.4 / 0 | +7.9 / 0 | 0 | 0 | proved |
+| `cyb_cpr_estimate` | whole (37,167 at synthesis) | 41,025 | +323.9 / 0 | +9.3 / 0 | +902.5 / 0 | +7.5 / 0 | 0 | 0 | proved |
 | `cyb_cpr_metric` | `NUM_SYMBOLS=8` (26,641 at synthesis) | 27,818 | +83.7 / 0 | +16.8 / 0 | +1,101.5 / 0 | +9.9 / 0 | 0 | 0 | proved |
 | `cyb_cpr_rotate` | `NUM_LANES=32` (30,257 at synthesis) | 33,602 | +428.9 / 0 | +18.4 / 0 | +1,064.6 / 0 | +9.7 / 0 | 0 | 0 | proved |
 | `cyb_cpr_delay` with its queue | `NUM_LANES=32` (29,552 at synthesis) | 32,451 | +940.0 / 0 | +15.9 / 0 | +1,203.2 / 0 | +9.4 / 0 | 0 | 0 | proved |
@@ -383,10 +383,10 @@ Synthesized netlists run from X in the four-state simulator
 (`make pnr-netlist`, `dv/netlist/README.rst`). The register block runs under
 its own testbench. The framer, the pilot detector, the delay line at 112
 lanes, and the seven metrics with the estimator replay the pins of their
-unit tests' RTL runs. The whole top is synthesized at full size, 1,271,300
-cells in under three minutes and 3.2 GB, and its netlist replays the pins
+unit tests' RTL runs. The whole top is synthesized at full size, 1,279,422
+cells in under two minutes and 3.4 GB, and its netlist replays the pins
 of `cpr_top_jump_double` (355 cycles with two slips, three losses of lock
-and four acquisitions) in 20 s and 2.0 GB. Each replay left reset with every
+and four acquisitions) in 12 s and 1.9 GB. Each replay left reset with every
 control output known and agreed with the RTL at every compared bit, and so
 did a replay of `cpr_top_random_gaps` (3,246 cycles) made by hand. The
 register block's run fails one test, as the known issues say.
@@ -397,8 +397,8 @@ register block's run fails one test, as the known issues say.
 | `cyb_cpr_frame`, unit test replayed | 739 | 54,939 | pass |
 | `cyb_cpr_pilot`, unit test replayed | 2,710 | 23,726 | pass |
 | `cyb_cpr_delay`, 112 lanes, unit test replayed | 99,292 | 4,889 | pass |
-| 7 x `cyb_cpr_metric` and `cyb_cpr_estimate`, unit test replayed | 405,035 | 20,012 | pass |
-| `cyb_cpr`, `cpr_top_jump_double` replayed | 1,271,300 | 355 | pass |
+| 7 x `cyb_cpr_metric` and `cyb_cpr_estimate`, unit test replayed | 410,862 | 20,012 | pass |
+| `cyb_cpr`, `cpr_top_jump_double` replayed | 1,279,422 | 355 | pass |
 
 Verification in CI: the model's self-test (`cpr_model_test`), unit tests of
 the register block and its header (`cpr_ctrl_unit`, `cpr_ctrl_header`), of
@@ -446,9 +446,9 @@ Each line is a missed target, a failing test or a part not yet built.
   edge, where its report driver takes the next scheduled report, and that
   simulator runs the driver first, so the report lands a cycle late.
 - The carrier recovery top synthesized as one run misses the layout
-  estimate by 39.6 ps (-409.9 ps with ideal clocks), on a path from a
+  estimate by 27.9 ps (-458.9 ps with ideal clocks), on a path from a
   metric's symbol register to its group sum, so the synthesis check of
-  `pnr-netlist-cpr_top` fails. The metric alone meets it by 32.5 ps.
+  `pnr-netlist-cpr_top` fails. The metric alone meets it by 35.2 ps.
 - No synthesized netlist of the decoder top has run a top-level test. The top at
   TP_LANES = 4 is at least 19.3 million cells, which needs about 70 GB to
   synthesize, so each unit's netlist runs under its own unit testbench
