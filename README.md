@@ -448,7 +448,7 @@ Each line is a missed target, a failing test or a part not yet built.
 - The carrier recovery top synthesized as one run misses the layout
   estimate by 27.9 ps (-458.9 ps with ideal clocks), on a path from a
   metric's symbol register to its group sum, so the synthesis check of
-  `pnr-netlist-cpr_top` fails. The metric alone meets it by 35.2 ps.
+  `pnr-netlist-cpr_top` fails. The metric synthesized alone meets it.
 - No synthesized netlist of the decoder top has run a top-level test. The top at
   TP_LANES = 4 is at least 19.3 million cells, which needs about 70 GB to
   synthesize, so each unit's netlist runs under its own unit testbench
