@@ -344,9 +344,9 @@ listed beside it.
 
 | Unit | Cells | Flip-flops | Slack, layout estimate (ps) | Slack, ideal clock (ps) |
 |---|---|---|---|---|
-| `cyb_cpr_metric` (one of 14) | 52,815 | 848 | +32.5 | -212.6 |
-| `cyb_cpr_estimate` (one of 2) | 31,340 | 4,225 | +1.7 | -170.7 |
-| `cyb_cpr_rotate` (one of 2) | 104,226 | 18,279 | +4.8 | -81.2 |
+| `cyb_cpr_metric` (one of 14) | 53,385 | 848 | +35.2 | -187.8 |
+| `cyb_cpr_estimate` (one of 2) | 37,167 | 4,463 | +24.7 | +33.6 |
+| `cyb_cpr_rotate` (one of 2) | 104,109 | 18,279 | +2.5 | -124.1 |
 | `cyb_cpr_frame` | 718 | 168 | +227.3 | +124.2 |
 | `cyb_cpr_pilot` (one of 2) | 2,704 | 567 | +412.3 | +334.3 |
 | `cyb_cpr_delay` with its queue (one of 2) | 99,200 | 45,185 | +148.8 | +216.0 |
@@ -449,6 +449,25 @@ Each line is a missed target, a failing test or a part not yet built.
   estimate by 27.9 ps (-458.9 ps with ideal clocks), on a path from a
   metric's symbol register to its group sum, so the synthesis check of
   `pnr-netlist-cpr_top` fails. The metric synthesized alone meets it.
+- With ideal clocks the carrier recovery metric is 187.8 ps and the
+  derotator 124.1 ps short of 480 MHz (`make synth-<unit>`). The layout
+  estimate meets the clock in both, and their layouts at reduced size meet
+  it at both corners (+83.7 ps and +428.9 ps at WC). The worst paths are
+  fan-out that synthesis leaves unbuffered: each symbol bit of the metric
+  feeds about 50 inputs, and each sub-block's rotation factors feed 16
+  lanes. Carry-save group sums, shared products, copied registers, Booth
+  digits one stage earlier and smaller multipliers were tried, and none
+  made the ideal-clock slack positive.
+- Mutant rows 38 and 41 of the carrier recovery (reset values of two
+  registers of the pilot detector that are read only behind an issue flag)
+  are waived. The equivalence check gave no answer in 30 minutes.
+- The carry into bits 47:32 of a carrier recovery counter between a LO and
+  a HI read is not tested at the top level, because it takes 2^32 events
+  and the top cannot preload a counter. The register block's unit test
+  loads the counters to cover it.
+- The carrier recovery cover point of a full queue less one counts an event
+  from the pilot detector's event register, one tick before the queue takes
+  it. The queue's own count never passes 18 by the specification's rules.
 - No synthesized netlist of the decoder top has run a top-level test. The top at
   TP_LANES = 4 is at least 19.3 million cells, which needs about 70 GB to
   synthesize, so each unit's netlist runs under its own unit testbench
