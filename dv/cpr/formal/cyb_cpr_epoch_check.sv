@@ -1,11 +1,4 @@
 // One set and one epoch per frame at every depth of the top
-//
-// Neighbouring depths hold neighbouring input cycles, so they must carry the
-// same set and epoch unless the younger cycle is an accepted frame start,
-// and the set at a depth may change only when such a cycle arrives there.
-// The snapshot is the active set of the cycle after the frame start's taken
-// cycle. The delay line's bypass flags get the same checks against our own
-// copy of the accepted flags, carried down on the tick clock.
 
 `include "cyb_assert.svh"
 
@@ -73,7 +66,10 @@ module cyb_cpr_epoch_check
     end
   end
 
-  // depths of the top
+  // Depths of the top
+  //
+  // Neighbouring depths hold neighbouring input cycles, so they carry the
+  // same set and epoch unless the younger cycle is an accepted frame start.
   logic steady;
   logic snapshot_ok;
   logic reset_set_ok;

@@ -1,10 +1,4 @@
-// Events of one polarization against a calendar of the exit ticks
-//
-// We file every event under the tick at which its cycle stands in the exit
-// stage, as the spec places it, and shift the calendar by one per tick. The
-// queue must offer exactly the events filed under the current tick, in
-// order, and with EXIT set the delay's exit must turn every lane by the
-// newest of them at or before it.
+// Events of one polarization against a calendar of their exit ticks
 
 `include "cyb_assert.svh"
 
@@ -57,7 +51,9 @@ module cyb_cpr_event_check
   } restart_t;
 
   // Calendar: k ticks from now the cycle of slot s stands in the exit stage.
-  // Slot 0 was issued first.
+  // Slot 0 was issued first. The queue must offer exactly the events of
+  // k = 0, and with EXIT set the exit must turn each lane by the newest of
+  // them at or before it.
   entry_t   [ LEAD-1:0][Slots-1:0] calendar_q;
   restart_t [ LEAD-1:0]            restart_q;
   quad_t                           out_correction_q;

@@ -1,10 +1,4 @@
 // Every taken input cycle leaves once, LAT_TICKS ticks later, at the pins
-//
-// We count ticks at the pins by the spec's rule and expect out_valid_o in
-// cycle c(m) + 2 of every tick m from LAT_TICKS on. A tracker follows one
-// taken cycle, which the wrapper marks in its tag lanes while every other
-// taken cycle carries zero there, and the marked lanes must show at exactly
-// the one output of that cycle.
 
 `include "cyb_assert.svh"
 
@@ -62,7 +56,8 @@ module cyb_cpr_latency_check
   end
 
   // The tracker takes one taken cycle at a time and counts the ticks that
-  // move it, one depth each.
+  // move it, one depth each. The wrapper puts the mark in the tag lanes of
+  // that cycle and zero in those of every other taken cycle.
   logic               busy_q;
   logic               newest_q;
   logic [TICKS_W-1:0] age_q;
