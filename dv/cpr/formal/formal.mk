@@ -39,9 +39,12 @@ cpr-formal-checks:
 	  $(filter-out cpr_formal_queue cpr_formal_top_sva_verilator,$(CPR_FORMAL_CHECKS)))
 	@$(RUN_CHECK) --sum cpr-formal
 
+# Each check prints its wall-clock time after its verdict.
 cpr-formal-check-%:
-	@$(RUN_CHECK) --timeout $(CPR_FORMAL_TIMEOUT) cpr-formal $* -- \
-	  $(MAKE) --no-print-directory -f $(CPR_FORMAL_MK) $*
+	@start=$$(date +%s); \
+	$(RUN_CHECK) --timeout $(CPR_FORMAL_TIMEOUT) cpr-formal $* -- \
+	  $(MAKE) --no-print-directory -f $(CPR_FORMAL_MK) $*; \
+	status=$$?; echo "    $* took $$(( $$(date +%s) - start )) s"; exit $$status
 
 # A proof passes only when the solver reports PASS. A failed, undecided or
 # crashed proof fails.
