@@ -4,7 +4,10 @@
 
 module cyb_cpr_epoch_check
   import cyb_cpr_pkg::*;
-(
+#(
+    localparam int unsigned ENTERED_MAX = ROT_DEPTH + BACK_LIMIT,
+    localparam int unsigned ENTERED_W   = $clog2(ENTERED_MAX + 1)
+) (
     input logic clk_i,
     input logic ready_i,
 
@@ -20,7 +23,14 @@ module cyb_cpr_epoch_check
     input logic                                        clk_tick_i,
     input logic                                        rst_tick_ni,
     input logic [NUM_POL-1:0]                          rotate_bypass_i,
-    input logic [NUM_POL-1:0][OUT_DEPTH-1:ROT_DEPTH+1] line_bypass_i
+    input logic [NUM_POL-1:0][OUT_DEPTH-1:ROT_DEPTH+1] line_bypass_i,
+
+    // T and CORR_EN in the pilot detector's entry register, depth 11
+    input vote_t [NUM_POL-1:0] pilot_t_i,
+    input logic  [NUM_POL-1:0] pilot_corr_en_i,
+
+    // the pilot detector's count of ticks since the reset, for a lemma
+    input logic [NUM_POL-1:0][ENTERED_W-1:0] pilot_entered_i
 );
 
   localparam int unsigned LineStart = ROT_DEPTH + 1;
@@ -35,6 +45,8 @@ module cyb_cpr_epoch_check
   settings_t [ROT_DEPTH:FRAME_DEPTH]                      settings_q;
   epoch_t    [ROT_DEPTH:FRAME_DEPTH]                      epoch_at_q;
   logic      [          NUM_POL-1:0][ExitDepth:LineStart] line_bypass_q;
+  vote_t     [          NUM_POL-1:0]                      pilot_t_q;
+  logic      [          NUM_POL-1:0]                      pilot_corr_q;
 
   always_ff @(posedge clk_i) begin
     ready_q       <= ready_i;
@@ -44,6 +56,8 @@ module cyb_cpr_epoch_check
     settings_q    <= settings_i;
     epoch_at_q    <= epoch_at_i;
     line_bypass_q <= line_bypass_i;
+    pilot_t_q     <= pilot_t_i;
+    pilot_corr_q  <= pilot_corr_en_i;
   end
 
   // an accepted frame start has reached depth 1 since the reset
@@ -55,14 +69,21 @@ module cyb_cpr_epoch_check
     end
   end
 
-  // accepted flags of the delay line's depths
+  // Accepted flags of the delay line's depths, and the ticks since the
+  // reset. The pilot detector's entry register clears CORR_EN until the
+  // stream reaches it.
+  localparam int unsigned FillW = $clog2(OUT_DEPTH + 1);
+
   logic [ExitDepth:LineStart] line_accepted_q;
+  logic [          FillW-1:0] fill_q;
 
   always_ff @(posedge clk_tick_i or negedge rst_tick_ni) begin
     if (!rst_tick_ni) begin
       line_accepted_q <= '0;
+      fill_q <= '0;
     end else begin
       line_accepted_q <= {line_accepted_q[ExitDepth-1:LineStart], accepted_i[ROT_DEPTH]};
+      if (fill_q != FillW'(OUT_DEPTH)) fill_q <= fill_q + 1'b1;
     end
   end
 
@@ -97,8 +118,23 @@ module cyb_cpr_epoch_check
   logic [NUM_POL-1:0][ExitDepth:LineStart] line_change_ok;
   logic [NUM_POL-1:0][ExitDepth:LineStart] line_neighbour_ok;
 
+  logic [NUM_POL-1:0]                      pilot_change_ok;
+  logic [NUM_POL-1:0]                      pilot_neighbour_ok;
+  logic [NUM_POL-1:0]                      pilot_ticks_ok;
+  logic                                    pilot_filled;
+
+  assign pilot_filled = fill_q > FillW'(LineStart);
+
   for (genvar p = 0; p < NUM_POL; p++) begin : g_pol
+    assign pilot_change_ok[p] = !steady || line_accepted_q[LineStart]
+        || ((pilot_t_i[p] == pilot_t_q[p])
+            && (!pilot_filled || (pilot_corr_en_i[p] == pilot_corr_q[p])));
+    assign pilot_neighbour_ok[p] = accepted_i[ROT_DEPTH]
+        || ((pilot_t_i[p] == settings_i[ROT_DEPTH].t)
+            && ((fill_q < FillW'(LineStart)) || (pilot_corr_en_i[p] == settings_i[ROT_DEPTH].corr_en)));
     assign rotate_ok[p] = rotate_bypass_i[p] == settings_i[ROT_DEPTH-1].bypass;
+    assign pilot_ticks_ok[p] = (fill_q <= FillW'(OUT_DEPTH)) && (32'(pilot_entered_i[p])
+        == ((32'(fill_q) > ENTERED_MAX) ? ENTERED_MAX : 32'(fill_q)));
     for (genvar d = LineStart; d <= ExitDepth; d++) begin : g_line
       logic younger;
 
@@ -117,6 +153,14 @@ module cyb_cpr_epoch_check
       ResetSetBeforeFrames : assert (reset_set_ok);
       RotatorBypassX : assert (rotate_ok[POL_X]);
       RotatorBypassY : assert (rotate_ok[POL_Y]);
+      PilotEntryChangesAtFrameStartX : assert (pilot_change_ok[POL_X]);
+      PilotEntryChangesAtFrameStartY : assert (pilot_change_ok[POL_Y]);
+      FrameKeepsPilotEntryX : assert (pilot_neighbour_ok[POL_X]);
+      FrameKeepsPilotEntryY : assert (pilot_neighbour_ok[POL_Y]);
+`ifdef CYB_LEMMAS
+      LemmaPilotTicksX : assert (pilot_ticks_ok[POL_X]);
+      LemmaPilotTicksY : assert (pilot_ticks_ok[POL_Y]);
+`endif
     end
   end
 
@@ -143,6 +187,9 @@ module cyb_cpr_epoch_check
   `CYB_ASSERT(SnapshotOfActiveSet, snapshot_ok, clk_i, ready_i)
   `CYB_ASSERT(ResetSetBeforeFrames, reset_set_ok, clk_i, ready_i)
   `CYB_ASSERT(RotatorBypass, &rotate_ok, clk_i, ready_i)
+  `CYB_ASSERT(PilotEntryChangesAtFrameStart, &pilot_change_ok, clk_i, ready_i)
+  `CYB_ASSERT(FrameKeepsPilotEntry, &pilot_neighbour_ok, clk_i, ready_i)
+  `CYB_ASSERT(LemmaPilotTicks, &pilot_ticks_ok, clk_i, ready_i)
   `CYB_ASSERT(SetChangesAtFrameStart, &change_ok, clk_i, ready_i)
   `CYB_ASSERT(FrameKeepsItsSet, &neighbour_ok, clk_i, ready_i)
   `CYB_ASSERT(BypassChangesAtFrameStart, &line_change_ok, clk_i, ready_i)

@@ -153,9 +153,12 @@ module cyb_cpr_formal_top
 `endif
 
 `ifdef CYB_CHECK_EPOCH
-  logic [ROT_DEPTH:FRAME_DEPTH]                          accepted;
-  logic [          NUM_POL-1:0]                          rotate_bypass;
-  logic [          NUM_POL-1:0][OUT_DEPTH-1:ROT_DEPTH+1] line_bypass;
+  logic  [ROT_DEPTH:FRAME_DEPTH]                                     accepted;
+  logic  [          NUM_POL-1:0]                                     rotate_bypass;
+  logic  [          NUM_POL-1:0][           OUT_DEPTH-1:ROT_DEPTH+1] line_bypass;
+  vote_t [          NUM_POL-1:0]                                     pilot_t;
+  logic  [          NUM_POL-1:0]                                     pilot_corr_en;
+  logic  [          NUM_POL-1:0][$clog2(ROT_DEPTH+BACK_LIMIT+1)-1:0] pilot_entered;
 
   for (genvar d = FRAME_DEPTH; d <= ROT_DEPTH; d++) begin : g_accepted
     assign accepted[d] = u_dut.info_at[d].accepted;
@@ -164,6 +167,9 @@ module cyb_cpr_formal_top
   for (genvar p = 0; p < NUM_POL; p++) begin : g_bypass
     assign rotate_bypass[p] = u_dut.g_pol[p].u_rotate.bypass_q;
     assign line_bypass[p]   = u_dut.g_pol[p].u_delay.bypass_q;
+    assign pilot_t[p]       = u_dut.g_pol[p].u_pilot.entry_t_q;
+    assign pilot_corr_en[p] = u_dut.g_pol[p].u_pilot.entry_corr_en_q;
+    assign pilot_entered[p] = u_dut.g_pol[p].u_pilot.entered_q;
   end
 
   cyb_cpr_epoch_check u_epoch (
@@ -178,7 +184,10 @@ module cyb_cpr_formal_top
       .clk_tick_i     (u_dut.clk_tick),
       .rst_tick_ni    (u_dut.rst_dp_n),
       .rotate_bypass_i(rotate_bypass),
-      .line_bypass_i  (line_bypass)
+      .line_bypass_i  (line_bypass),
+      .pilot_t_i      (pilot_t),
+      .pilot_corr_en_i(pilot_corr_en),
+      .pilot_entered_i(pilot_entered)
   );
 `endif
 

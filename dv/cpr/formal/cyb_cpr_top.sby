@@ -13,7 +13,7 @@ smtbmc bitwuzla
 [script]
 read_verilog -formal cyb_formal_clock.v
 latency: read_slang -D FORMAL -D SYNTHESIS -D CYB_LEMMAS -D CYB_CHECK_LATENCY --blackboxed-module cyb_cpr_ctrl --blackboxed-module cyb_cpr_frame --blackboxed-module cyb_cpr_metric --blackboxed-module cyb_cpr_estimate --blackboxed-module cyb_cpr_pilot --blackboxed-module cyb_cpr_queue -F top.f --top cyb_cpr_formal_top
-epoch: read_slang -D FORMAL -D SYNTHESIS -D CYB_CHECK_EPOCH --blackboxed-module cyb_cpr_ctrl --blackboxed-module cyb_cpr_metric --blackboxed-module cyb_cpr_estimate --blackboxed-module cyb_cpr_pilot -F top.f --top cyb_cpr_formal_top
+epoch: read_slang -D FORMAL -D SYNTHESIS -D CYB_LEMMAS -D CYB_CHECK_EPOCH --blackboxed-module cyb_cpr_ctrl --blackboxed-module cyb_cpr_metric --blackboxed-module cyb_cpr_estimate -F top.f --top cyb_cpr_formal_top
 prep -top cyb_cpr_formal_top
 memory_map
 opt_clean
