@@ -45,11 +45,6 @@ module cyb_cpr_event_check
     quad_t value;
   } entry_t;
 
-  typedef struct packed {
-    logic  valid;
-    quad_t value;
-  } restart_t;
-
   // Calendar: k ticks from now the cycle of slot s stands in the exit stage.
   // Slot 0 was issued first. The queue must offer exactly the events of
   // k = 0, and with EXIT set the exit must turn each lane by the newest of
