@@ -405,11 +405,25 @@ the register block and its header (`cpr_ctrl_unit`, `cpr_ctrl_header`), of
 the metric with the estimator against a plain BPS (`cpr_unit_bps`), of the
 pilot detector (`cpr_unit_pilot`), the frame flywheel (`cpr_unit_frame`) and
 the delay line with its queue (`cpr_unit_delay`), each against a reference
-written from the specification, and 32 top-level tests that compare every
-output pin with the model every cycle and check stated outcomes against the
-symbols that were sent (`dv/cpr/harness/`). Lint and elaboration cover the
-top (`lint-verilator-cpr`, `lint-verilator-full-cpr`, `lint-slang-cpr`,
+written from the specification, and 33 top-level tests (32 on their own
+seeds and the soak again from a random start) that compare every output pin
+with the model every cycle and check stated outcomes against the symbols
+that were sent (`dv/cpr/harness/`). Lint and elaboration cover the top
+(`lint-verilator-cpr`, `lint-verilator-full-cpr`, `lint-slang-cpr`,
 `elab-cpr`).
+
+`make coverage` reports the carrier recovery apart from the decoder: 953 of
+953 lines, 212 of 212 branches and 76 of 76 cover points, from its unit
+tests and top-level tests, with three package functions excluded for their
+reasons (`coverage-cpr-*`, `dv/coverage/README.rst`). `make formal` proves
+five properties on the real RTL at full size by k-induction: the unwrapping
+prefix against the sequential rule, the queue and the exit (every event due
+exactly once, in order, at its lane, at most 18 waiting), every taken cycle
+leaving once after 34 ticks, and settings that change only where a frame
+start reaches each depth. Each also runs as concurrent SVA in both
+simulators (`dv/cpr/formal/README.rst`). The block's own 30 mutant rows (34
+to 63 in `dv/mutants/mutants.tsv`) run in `make mutants`: 28 killed and 2
+waived. The units' layouts and netlist runs are in the tables below.
 
 ## Known issues
 
