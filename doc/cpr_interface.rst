@@ -153,7 +153,7 @@ order, d = b_s - b_(s-1) and
 
 * if d > 8, q decreases by 1 (a down-step),
 * if d < -8, q increases by 1 (an up-step),
-* otherwise q is unchanged, so |d| = 8 gives no step.
+* otherwise q is unchanged, so d = 8 and d = -8 give no step.
 
 q_s is the count after the step of s. Before stream index 0 the estimate is
 8 and q is 0. The phase index u_s = b_s + 16 q_s mod 64 is in units of pi/32,

@@ -15,7 +15,7 @@ endif
 SBY ?= sby
 CPR_FORMAL_SRC := dv/cpr/formal
 CPR_FORMAL_BUILD := $(or $(BUILD_DIR),build)/formal/cpr
-CPR_FORMAL_JOBS ?= 3
+CPR_FORMAL_JOBS ?= $(or $(FORMAL_JOBS),3)
 CPR_FORMAL_TIMEOUT ?= 900
 CPR_FORMAL_VERILATOR := $(or $(VERILATOR),verilator)
 CPR_FORMAL_SEEDS := 1 2 3
@@ -24,20 +24,34 @@ CPR_FORMAL_SEEDS := 1 2 3
 CPR_FORMAL_UNITS := cpr_formal_unwrap cpr_formal_queue cpr_formal_exit
 CPR_FORMAL_TOP := cpr_formal_latency cpr_formal_epoch
 CPR_FORMAL_SVA := cpr_formal_unwrap_sva cpr_formal_exit_sva cpr_formal_top_sva
-CPR_FORMAL_CHECKS := $(CPR_FORMAL_UNITS) $(CPR_FORMAL_TOP) $(CPR_FORMAL_SVA) \
-	$(CPR_FORMAL_SVA:%=%_verilator)
+CPR_FORMAL_CHECKS := $(CPR_FORMAL_UNITS) $(CPR_FORMAL_TOP) $(CPR_FORMAL_SVA)
+
+# The twins in Verilator repeat the ones in the team's simulator, and the
+# top's build alone takes about four minutes, so they run outside CI in
+# make cpr-formal-verilator.
+CPR_FORMAL_VERILATOR_CHECKS := $(CPR_FORMAL_SVA:%=%_verilator)
 
 FORMAL_RUNS += cpr-formal-checks
 
-.PHONY: cpr-formal-checks $(CPR_FORMAL_CHECKS)
+.PHONY: cpr-formal-checks cpr-formal-verilator $(CPR_FORMAL_CHECKS) $(CPR_FORMAL_VERILATOR_CHECKS)
 
 # The slowest checks start first.
 cpr-formal-checks:
 	@rm -rf $(CHECK_DIR)/cpr-formal
 	-@CHECK_KEEP_GOING=1 $(MAKE) --no-print-directory -k -j$(CPR_FORMAL_JOBS) -O -f $(CPR_FORMAL_MK) \
-	  $(addprefix cpr-formal-check-,cpr_formal_queue cpr_formal_top_sva_verilator \
-	  $(filter-out cpr_formal_queue cpr_formal_top_sva_verilator,$(CPR_FORMAL_CHECKS)))
+	  $(addprefix cpr-formal-check-,cpr_formal_queue cpr_formal_exit \
+	  $(filter-out cpr_formal_queue cpr_formal_exit,$(CPR_FORMAL_CHECKS)))
 	@$(RUN_CHECK) --sum cpr-formal
+
+cpr-formal-verilator:
+	@rm -rf $(CHECK_DIR)/cpr-formal-verilator
+	-@CHECK_KEEP_GOING=1 $(MAKE) --no-print-directory -k -j$(CPR_FORMAL_JOBS) -O -f $(CPR_FORMAL_MK) \
+	  $(addprefix cpr-formal-verilator-check-,$(CPR_FORMAL_VERILATOR_CHECKS))
+	@$(RUN_CHECK) --sum cpr-formal-verilator
+
+cpr-formal-verilator-check-%:
+	@$(RUN_CHECK) --timeout $(CPR_FORMAL_TIMEOUT) cpr-formal-verilator $* -- \
+	  $(MAKE) --no-print-directory -f $(CPR_FORMAL_MK) $*
 
 # Each check prints its wall-clock time after its verdict.
 cpr-formal-check-%:
