@@ -79,17 +79,33 @@ netlist tests (`make pnr-netlist` alone), `make correction` runs the
 correction measurements in the model, `make correction-tuning` the alpha and
 beta sweeps that chose each profile's set, `make test-long` and
 `make test-full-size` run the long and full-size top-level sets, and
-`make mutant-proofs` runs the proofs of the mutants found equivalent.
+`make mutant-proofs` runs the proofs of the mutants found equivalent. The
+carrier recovery's tests, coverage, proofs and mutants run in the same
+groups. Outside CI, `make cpr-measure` measures its tracking, slip and jump
+targets in the model, `make coverage-cpr` runs its coverage alone, and
+`make cpr-formal-verilator` runs its proofs' SVA twins in Verilator.
 
 ## Release
 
-This is release 1.0. Every CI group passes in `.ci/run` (lint, test, elab,
-coverage, mutants and formal, 239 checks with no known failure, in 33
-minutes on the 8-core development machine while layout runs shared it),
-every unit of `make pnr`
-passes its layout, sign-off and equivalence checks, and the netlist tests
-pass. The known issues below hold missed figures and parts not built, and
-no missing feature, data corruption or hang.
+The decoder is release 1.0: every unit of its `make pnr` passes its layout,
+sign-off and equivalence checks, and its netlist tests pass. Its known
+issues below hold missed figures and parts not built, and no missing
+feature, data corruption or hang.
+
+The carrier recovery block has every unit built, wired into `cyb_cpr` and
+tested there, and meets its correction and latency targets, but it is not
+released. Its register block's netlist run fails one bench test (a race of
+the bench in the four-state simulator, which the RTL fails the same way),
+the top synthesized whole misses the layout estimate by 27.9 ps, and the
+metric and the derotator miss 480 MHz with ideal clocks (see the known
+issues).
+
+`.ci/run` was run from a clean clone with an empty HOME on the 8-core
+development machine while layout and proof runs shared it. Every group
+passed, 359 checks with no failure in 42 minutes (lint 194 s, test 483 s,
+elab 79 s, coverage 152 s, mutants 1,328 s, formal 251 s). The carrier
+recovery's proofs joined `make formal` after that run, and the group then
+passed alone from a clean clone with 24 checks in 346 s.
 
 ## Measured results
 
@@ -482,6 +498,10 @@ Each line is a missed target, a failing test or a part not yet built.
 - The carrier recovery cover point of a full queue less one counts an event
   from the pilot detector's event register, one tick before the queue takes
   it. The queue's own count never passes 18 by the specification's rules.
+- The carrier recovery's share of CI is about 15 minutes on the shared
+  8-core machine, against the aim of about ten: some 8 minutes of
+  mutants, 3 of proofs, and the harness build and tests. Its proofs' twins
+  in Verilator already run outside CI (`make cpr-formal-verilator`).
 - No synthesized netlist of the decoder top has run a top-level test. The top at
   TP_LANES = 4 is at least 19.3 million cells, which needs about 70 GB to
   synthesize, so each unit's netlist runs under its own unit testbench
