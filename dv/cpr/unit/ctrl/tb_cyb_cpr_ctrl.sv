@@ -458,12 +458,14 @@ module tb_cyb_cpr_ctrl;
 
   // Counting to bit 32 or 48 at four per cycle takes far too long, so these
   // load the counter flops of CNT_PILOT_X and CNT_FRAMES directly, and the
-  // model with them. They run at a falling edge with no increment pending.
+  // model with them. They run at a falling edge with no increment pending,
+  // and they release half a drive delay later, so that a report scheduled
+  // next is in place before the report driver wakes in every simulator.
   task automatic preload_pilot_x(input bit [47:0] value);
     force bench.u_dut.gen_counter[C_PILOT_X].low_q = value[15:0];
     force bench.u_dut.gen_counter[C_PILOT_X].carry_q = 1'b0;
     force bench.u_dut.gen_counter[C_PILOT_X].upper_q = value[47:16];
-    #(bench.DRIVE_DELAY);
+    #(bench.DRIVE_DELAY / 2.0);
     release bench.u_dut.gen_counter[C_PILOT_X].low_q;
     release bench.u_dut.gen_counter[C_PILOT_X].carry_q;
     release bench.u_dut.gen_counter[C_PILOT_X].upper_q;
@@ -474,7 +476,7 @@ module tb_cyb_cpr_ctrl;
     force bench.u_dut.gen_counter[C_FRAMES].low_q = value[15:0];
     force bench.u_dut.gen_counter[C_FRAMES].carry_q = 1'b0;
     force bench.u_dut.gen_counter[C_FRAMES].upper_q = value[47:16];
-    #(bench.DRIVE_DELAY);
+    #(bench.DRIVE_DELAY / 2.0);
     release bench.u_dut.gen_counter[C_FRAMES].low_q;
     release bench.u_dut.gen_counter[C_FRAMES].carry_q;
     release bench.u_dut.gen_counter[C_FRAMES].upper_q;
