@@ -94,11 +94,10 @@ feature, data corruption or hang.
 
 The carrier recovery block has every unit built, wired into `cyb_cpr` and
 tested there, and meets its correction and latency targets, but it is not
-released. Its register block's netlist run fails one bench test (a race of
-the bench in the four-state simulator, which the RTL fails the same way),
-the top synthesized whole misses the layout estimate by 27.9 ps, and the
-metric and the derotator miss 480 MHz with ideal clocks (see the known
-issues).
+released. Every unit passes its layout, sign-off, equivalence and netlist
+checks, but the top synthesized whole misses the layout estimate by
+27.9 ps, the metric and the derotator miss 480 MHz with ideal clocks, and
+its share of CI is above its aim (see the known issues).
 
 `.ci/run` was run from a clean clone with an empty HOME on the 8-core
 development machine while layout and proof runs shared it. Every group
@@ -405,11 +404,12 @@ of `cpr_top_jump_double` (355 cycles with two slips, three losses of lock
 and four acquisitions) in 12 s and 1.9 GB. Each replay left reset with every
 control output known and agreed with the RTL at every compared bit, and so
 did a replay of `cpr_top_random_gaps` (3,246 cycles) made by hand. The
-register block's run fails one test, as the known issues say.
+register block's netlist passes its unit testbench, after a race of that
+bench in the four-state simulator was removed from its counter loads.
 
 | Run | Cells | Cycles | Result |
 |---|---|---|---|
-| `cyb_cpr_ctrl` under `tb_cyb_cpr_ctrl` | 4,508 | 223,495 | fails `cpr_ctrl_counter_width`, as the RTL does in the same simulator |
+| `cyb_cpr_ctrl` under `tb_cyb_cpr_ctrl` | 4,508 | 223,495 | pass |
 | `cyb_cpr_frame`, unit test replayed | 739 | 54,939 | pass |
 | `cyb_cpr_pilot`, unit test replayed | 2,710 | 23,726 | pass |
 | `cyb_cpr_delay`, 112 lanes, unit test replayed | 99,292 | 4,889 | pass |
@@ -470,11 +470,6 @@ Each line is a missed target, a failing test or a part not yet built.
   than one soft bank with one buffer, the soft stage and the top.
 - The full-size set stays outside CI, because its build alone takes 18
   minutes.
-- The register block's netlist run fails `cpr_ctrl_counter_width` with 9
-  mismatches, and the RTL fails it the same way in the four-state
-  simulator. The bench's counter loads end one time unit after a falling
-  edge, where its report driver takes the next scheduled report, and that
-  simulator runs the driver first, so the report lands a cycle late.
 - The carrier recovery top synthesized as one run misses the layout
   estimate by 27.9 ps (-458.9 ps with ideal clocks), on a path from a
   metric's symbol register to its group sum, so the synthesis check of
