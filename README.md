@@ -409,7 +409,7 @@ bench in the four-state simulator was removed from its counter loads.
 
 | Run | Cells | Cycles | Result |
 |---|---|---|---|
-| `cyb_cpr_ctrl` under `tb_cyb_cpr_ctrl` | 4,508 | 223,495 | pass |
+| `cyb_cpr_ctrl` under `tb_cyb_cpr_ctrl` | 4,508 | 223,501 | pass |
 | `cyb_cpr_frame`, unit test replayed | 739 | 54,939 | pass |
 | `cyb_cpr_pilot`, unit test replayed | 2,710 | 23,726 | pass |
 | `cyb_cpr_delay`, 112 lanes, unit test replayed | 99,292 | 4,889 | pass |
