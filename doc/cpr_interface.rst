@@ -282,23 +282,31 @@ position 112n + l.
 Every pilot position closes an interval. The interval of a pilot runs from
 the symbol after the previous pilot position (or from position 0 when there
 was none since the datapath reset) to the pilot itself, inclusive. Pilot
-positions in cycles that do not vote close intervals too. For each pilot in
-the history the detector keeps the last down-step and the last up-step
-located in its interval.
+positions in cycles that do not vote close intervals too. A down-step can
+explain a slip of 1 and an up-step a slip of 3, and no step explains 0 or 2.
+
+The start of a slip is searched among every pilot appended to the history
+since it was last cleared (or since the datapath reset), in the order they
+were appended, and not only among the 8 that the history keeps. With four
+pilots a cycle and T of 6 or more, the last pilot that agreed can leave the
+history before the vote reaches T. For these pilots the detector keeps:
+
+* a, the newest of them with r = 0, if there is one;
+* the pilot appended right after a, or the first of them when none has
+  r = 0, with the last down-step and the last up-step located in its
+  interval.
 
 A slip of k, or an acquisition of k other than the first since the datapath
-reset, declared on input cycle n, is given a start position. A down-step can
-explain a slip of 1 and an up-step a slip of 3, and no step explains 0 or 2.
-Let a be the newest pilot with r = 0 in the history, as it stood before the
-clear.
+reset, declared on input cycle n, is given a start position. The pilots
+searched are those before the clear, this cycle's included.
 
-* If a exists and a newer pilot follows it, the start is the last step of
-  the right kind in the interval of the pilot after a, if there is one, and
+* If a exists and a pilot follows it, the start is the last step of the
+  right kind in the interval of the pilot after a, if there is one, and
   otherwise the symbol after a.
 * If a is the newest pilot, the start is the symbol after a.
-* If no pilot in the history has r = 0, the start is the last step of the
-  right kind in the interval of the oldest pilot in the history, if there is
-  one, and otherwise the first symbol of that interval.
+* If no pilot has r = 0, the start is the last step of the right kind in the
+  interval of the first pilot, if there is one, and otherwise the first
+  symbol of that interval.
 
 The first acquisition since the datapath reset starts at position
 112 max(n - BACK_LIMIT, 0), the oldest symbol still in the delay line.
@@ -306,6 +314,14 @@ The first acquisition since the datapath reset starts at position
 Every start is then limited from below by 112 max(n - BACK_LIMIT, 0) (lane
 0 of cycle n - 16) and by the position of the previous event of the
 polarization since the datapath reset. The result is the event's position.
+
+These rules bound the error of an abrupt quarter- or half-turn jump on a
+noiseless channel, at every legal setting, while the polarization is locked
+with framing confirmed and no earlier event lies after the last pilot before
+the jump. That pilot is then a, at most V P symbols (16 cycles) before the
+deciding cycle, and the start lies in the interval of the pilot after a,
+which also holds the jump. The jump therefore leaves fewer than P data
+symbols with a quarter-turn error.
 
 Events
 ~~~~~~
