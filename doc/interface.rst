@@ -217,7 +217,9 @@ Soft input
 Each position has an LLR L and the other dimension's extrinsic W, both as
 visible at the read tick. For p < 216 (column part) they are L and W_R of
 B(n-1)[p][i]. For p >= 216 (row part) they are L and W_C of
-B(n)[i][p - 216]. W_C reads as zero in R1 because the ingress clears it.
+B(n)[i][p - 216]. The ingress clears W_R and W_C of every new block, so both
+read as zero until a write to them lands (W_C in R1, and W_R in C1 for rows
+whose R1 write has not landed).
 
   r_p = sat(L + floor((a * W + 8) / 16))
 
