@@ -89,10 +89,8 @@ aborted.
 still holds a block in flight. A buffer may take block tag T only when the
 block it held before is either not live or has moved on to the next slice.
 
-The ring's flops run on the gated clock, which stops during reset, so they
-take the reset only from its falling edge. A two-state simulation must
-therefore release the internal reset once and assert it again before the
-first input, or these flops keep their start values.
+The top enables the clock gate while the datapath reset is active, so the
+gated clock runs in reset and the ring's flops see clock edges there.
 
 cyb_egress
 ----------
