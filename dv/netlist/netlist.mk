@@ -45,8 +45,7 @@ pnr-netlist-cyb_ctrl:
 
 # ---------------------------------------------------------------------------
 # Ingress, descriptor ring and egress together under the front testbench,
-# synthesized here at full size. The ingress is not laid out, but its
-# netlist is simulated.
+# each synthesized here at full size, the size at which make pnr lays it out.
 
 NETLIST_FRONT := cyb_ingress cyb_desc_ring cyb_egress
 NETLIST_FRONT_DIR := $(NETLIST_DIR)/front
