@@ -174,7 +174,9 @@ L_HARD             11      hard stage, read to landing of its flips
 e_1 to e_4         7, 7,   extra spacing between stages s and s + 1
                    7, 2
 O_1                0       stage 1 offset
-O_s+1              O_s + 36 + e_s, so O = 0, 43, 86, 129, 167
+O_2 to O_5         43, 86  stage offsets, O_s+1 = O_s + 36 + e_s
+                   129,
+                   167
 LAT_TICKS          214     O_5 + 36 + L_HARD
 R_IN, R_OUT        2, 2    register cycles at ingress and egress
 FLUSH_BLOCKS       12      ceil(LAT_TICKS / 18)
