@@ -2,10 +2,11 @@
 //
 // The first stage takes the quadrant offset of each pilot and closes the
 // step record of every pilot's interval. The second stage is the only loop:
-// votes against c_ref, the history of HISTORY pilots, and the acquisition,
-// slip and loss decisions with the c_ref and lock update. Off the loop, the
-// following ticks find each event's start in the history as it stood before
-// the clear, apply the two lower limits and issue the event.
+// votes against c_ref, the history of HISTORY pilots, the acquisition, slip
+// and loss decisions with the c_ref and lock update, and the slip anchor that
+// follows every pilot since the last clear. Off the loop, the following ticks
+// take each event's start from the anchor, apply the two lower limits and
+// issue the event.
 
 `include "cyb_assert.svh"
 
@@ -51,6 +52,13 @@ module cyb_cpr_pilot
     interval_next.pilot.age = age_next(interval.pilot.age);
     interval_next.down.age = age_next(interval.down.age);
     interval_next.up.age = age_next(interval.up.age);
+  endfunction
+
+  function automatic slip_anchor_t anchor_next(slip_anchor_t anchor);
+    anchor_next = anchor;
+    anchor_next.mark.age = age_next(anchor.mark.age);
+    anchor_next.down.age = age_next(anchor.down.age);
+    anchor_next.up.age = age_next(anchor.up.age);
   endfunction
 
   // the pilot slot whose interval holds the first symbol of sub-block j
@@ -307,28 +315,6 @@ module cyb_cpr_pilot
     lock_d    = acq || (lock_q && !loss);
   end
 
-  // The step records ride with the votes but stay out of the loop. They are
-  // never cleared, so after a declaration the locator reads the history as
-  // it stood before the clear from the same register.
-  pilot_interval_t [HISTORY-1:0] record_q;
-  pilot_interval_t [HISTORY-1:0] record_d;
-
-  always_comb begin
-    for (int j = 0; j < HISTORY; j++) begin
-      record_d[j] = interval_next(record_q[j]);
-    end
-    for (int shift = 1; shift <= PILOT_SLOTS; shift++) begin
-      if (entry_votes_q && (int'(entry_count_q) == shift)) begin
-        for (int i = 0; i < shift; i++) begin
-          record_d[i] = entry_interval_q[i];
-        end
-        for (int j = 0; j + shift < HISTORY; j++) begin
-          record_d[j+shift] = interval_next(record_q[j]);
-        end
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c_ref_q    <= '0;
@@ -345,23 +331,18 @@ module cyb_cpr_pilot
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    record_q <= record_d;
-  end
-
   // decision register, depth ROT_DEPTH + 2
-  logic                 decide_acq_q;
-  logic                 decide_slip_q;
-  logic                 decide_loss_q;
-  logic                 decide_first_q;
-  quad_t                decide_k_q;
-  logic                 decide_issue_q;
-  logic                 decide_restart_q;
-  quad_t                decide_restart_value_q;
-  count_t               decide_pilots_q;
-  count_t               decide_mismatches_q;
-  age_t                 decide_limit_q;
-  logic   [HISTORY-1:0] decide_history_q;
+  logic   decide_acq_q;
+  logic   decide_slip_q;
+  logic   decide_loss_q;
+  logic   decide_first_q;
+  quad_t  decide_k_q;
+  logic   decide_issue_q;
+  logic   decide_restart_q;
+  quad_t  decide_restart_value_q;
+  count_t decide_pilots_q;
+  count_t decide_mismatches_q;
+  age_t   decide_limit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -376,7 +357,6 @@ module cyb_cpr_pilot
       decide_pilots_q        <= '0;
       decide_mismatches_q    <= '0;
       decide_limit_q         <= '0;
-      decide_history_q       <= '0;
     end else begin
       decide_acq_q           <= acq;
       decide_slip_q          <= slip;
@@ -390,9 +370,67 @@ module cyb_cpr_pilot
       decide_pilots_q        <= entry_votes_q ? entry_count_q : '0;
       decide_mismatches_q    <= entry_votes_q ? mismatches : '0;
       decide_limit_q         <= entry_limit_q;
-      decide_history_q       <= appended;
     end
   end
+
+  // Slip anchor over the pilots since the last clear. Its register holds the
+  // anchor as appended, so the locator reads it as it stood before the
+  // clear, and a declaration empties it one tick later, before the next
+  // cycle's pilots are taken in.
+  slip_anchor_t anchor_q;
+  slip_anchor_t anchor_d;
+
+  always_comb begin
+    anchor_d = anchor_next(anchor_q);
+    if (decide_acq_q || decide_slip_q || decide_loss_q) begin
+      anchor_d.state = ANCHOR_EMPTY;
+    end
+
+    for (int i = PILOT_SLOTS - 1; i >= 0; i--) begin
+      if (entry_votes_q && (i < int'(entry_count_q))) begin
+        if (new_vote[i] == '0) begin
+          anchor_d.state = ANCHOR_WAITING;
+          anchor_d.mark  = entry_interval_q[i].pilot;
+          anchor_d.down  = '0;
+          anchor_d.up    = '0;
+        end else if (anchor_d.state == ANCHOR_EMPTY) begin
+          anchor_d.state = ANCHOR_FIRST;
+          anchor_d.mark  = entry_interval_q[i].previous;
+          anchor_d.down  = entry_interval_q[i].down;
+          anchor_d.up    = entry_interval_q[i].up;
+        end else if (anchor_d.state == ANCHOR_WAITING) begin
+          anchor_d.state = ANCHOR_AFTER;
+          anchor_d.down  = entry_interval_q[i].down;
+          anchor_d.up    = entry_interval_q[i].up;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      anchor_q <= '{state: ANCHOR_EMPTY, mark: '{age: AgeBeyond, slot: '0}, down: '0, up: '0};
+    end else begin
+      anchor_q <= anchor_d;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // a relock or slip that starts from a pilot that has left the history
+  logic agreed_in_history;
+  logic beyond_history;
+
+  always_comb begin
+    agreed_in_history = 1'b0;
+    for (int j = 0; j < HISTORY; j++) begin
+      agreed_in_history |= appended[j] && (vote_d[j] == '0);
+    end
+    beyond_history = entry_corr_en_q && (slip || (acq && acquired_q)) &&
+        (anchor_d.state == ANCHOR_AFTER) && !agreed_in_history;
+  end
+`endif
+
+  `CYB_COVER(CoverAgreedBeyondHistory, beyond_history, clk_i, rst_ni)
 
   // counted decisions, depth DECIDE_DEPTH
   det_report_t report_q;
@@ -448,51 +486,27 @@ module cyb_cpr_pilot
   `CYB_COVER(CoverRestartWithEvent, decide_restart_q && decide_issue_q, clk_i, rst_ni)
   `CYB_COVER(CoverFullHistory, &history_q, clk_i, rst_ni)
 
-  // event start from the history before the clear
-  logic        [HISTORY-1:0] zero;
-  logic        [HISTORY-1:0] newest_zero;
-  logic        [HISTORY-1:0] after_zero;
-  logic        [HISTORY-1:0] oldest;
-  logic                      has_zero;
-  pilot_mark_t               fallback;
-  step_mark_t                step;
-  age_t                      start_age;
-  lane_t                     start_lane;
+  // event start from the anchor
+  step_mark_t step;
+  age_t       start_age;
+  lane_t      start_lane;
 
+  // A down-step explains a slip of 1 and an up-step a slip of 3. Without
+  // one, the start is the symbol after the mark.
   always_comb begin
-    zero = '0;
-    for (int i = 0; i < HISTORY; i++) begin
-      zero[i] = decide_history_q[i] && (vote_q[i] == '0);
-    end
-    newest_zero = zero & ~(zero - 1'b1);
-    has_zero = (zero != '0);
-    oldest = decide_history_q & ~(decide_history_q >> 1);
-
-    // A down-step explains a slip of 1 and an up-step a slip of 3. The
-    // interval searched is the one after a, or the oldest when no pilot
-    // agreed, and the newest pilot has no interval after it.
-    after_zero = has_zero ? (newest_zero >> 1) : oldest;
-    fallback = '0;
     step = '0;
-    for (int i = 0; i < HISTORY; i++) begin
-      if (has_zero ? newest_zero[i] : oldest[i]) begin
-        fallback = has_zero ? record_q[i].pilot : record_q[i].previous;
-      end
-      if (after_zero[i]) begin
-        if (decide_k_q == SlipDown) begin
-          step = record_q[i].down;
-        end else if (decide_k_q == SlipUp) begin
-          step = record_q[i].up;
-        end
-      end
+    if (decide_k_q == SlipDown) begin
+      step = anchor_q.down;
+    end else if (decide_k_q == SlipUp) begin
+      step = anchor_q.up;
     end
 
     if (step.valid) begin
       start_age  = step.age;
       start_lane = lane_t'(SUB * step.sub);
     end else begin
-      start_age  = fallback.age;
-      start_lane = lane_t'(PILOT_SPACING * fallback.slot + 1);
+      start_age  = anchor_q.mark.age;
+      start_lane = lane_t'(PILOT_SPACING * anchor_q.mark.slot + 1);
     end
   end
 
@@ -627,10 +641,10 @@ module cyb_cpr_pilot
   `CYB_ASSERT(EventLaneInRange, event_q.valid |-> (event_q.lane < lane_t'(LANES)), clk_i, rst_ni)
   `CYB_ASSERT(EventsInOrder, limit_issue_q[1] && previous_valid |-> !position_before(
                              final_age, final_lane, previous_age, previous_lane), clk_i, rst_ni)
-  `CYB_ASSERT(StartInHistory, decide_issue_q |-> (decide_history_q != '0), clk_i, rst_ni)
+  `CYB_ASSERT(StartFromAnchor, decide_issue_q |-> (anchor_q.state != ANCHOR_EMPTY), clk_i, rst_ni)
 
   `CYB_COVER(CoverStepStart, decide_issue_q && !decide_first_q && step.valid, clk_i, rst_ni)
-  `CYB_COVER(CoverNoAgreement, decide_issue_q && !has_zero, clk_i, rst_ni)
+  `CYB_COVER(CoverNoAgreement, decide_issue_q && (anchor_q.state == ANCHOR_FIRST), clk_i, rst_ni)
   `CYB_COVER(CoverLowerLimit, locate_issue_q && !locate_first_q && (locate_age_q > locate_limit_q),
              clk_i, rst_ni)
   `CYB_COVER(CoverPreviousLimit, limit_issue_q[1] && before_last, clk_i, rst_ni)

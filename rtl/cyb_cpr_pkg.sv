@@ -228,6 +228,25 @@ package cyb_cpr_pkg;
     step_mark_t  up;
   } pilot_interval_t;
 
+  // Slip start kept over every pilot since the history was last cleared.
+  // Waiting means the newest pilot agreed. Otherwise the steps are those of
+  // the pilot after the agreeing one, or of the first pilot when none agreed.
+  typedef enum logic [1:0] {
+    ANCHOR_EMPTY   = 2'd0,
+    ANCHOR_WAITING = 2'd1,
+    ANCHOR_AFTER   = 2'd2,
+    ANCHOR_FIRST   = 2'd3
+  } anchor_e;
+
+  // The mark is the agreeing pilot, or in ANCHOR_FIRST the pilot position
+  // before the first pilot's interval.
+  typedef struct packed {
+    anchor_e     state;
+    pilot_mark_t mark;
+    step_mark_t  down;
+    step_mark_t  up;
+  } slip_anchor_t;
+
   // detector decisions of one cycle and polarization, for the counters
   typedef struct packed {
     logic                     slip;
