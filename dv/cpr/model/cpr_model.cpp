@@ -160,6 +160,14 @@ struct PolState {
   bool acquired = false;
   Pilot history[kHistory];
   int history_len = 0;
+
+  // slip start among every pilot appended since the last clear, which can
+  // be more than the history keeps
+  bool agree_found = false;
+  Pilot agree;
+  bool follow_found = false;
+  Pilot follow;  // right after agree, or the first pilot when none agreed
+
   int64_t interval_start = 0;
   int64_t open_down = -1;
   int64_t open_up = -1;
@@ -449,6 +457,15 @@ void Model::State::detect(int p, uint64_t n, CycleRec& rec, const bool* down, co
       state.history[state.history_len++] = fresh[i];
       decision.pilots++;
       if (fresh[i].r != 0) decision.mismatches++;
+
+      if (fresh[i].r == 0) {
+        state.agree_found = true;
+        state.agree = fresh[i];
+        state.follow_found = false;
+      } else if (!state.follow_found) {
+        state.follow_found = true;
+        state.follow = fresh[i];
+      }
     }
 
     // votes over the newest V
@@ -477,27 +494,16 @@ void Model::State::detect(int p, uint64_t n, CycleRec& rec, const bool* down, co
       if (declared < 0 && votes[1] + votes[2] + votes[3] >= threshold) decision.loss = true;
     }
 
-    // start position from the history before the clear
+    // start position from the pilots since the last clear
     if (declared >= 0 && !first_acq) {
-      auto step_of = [declared](const Pilot& pilot) {
-        return declared == 1 ? pilot.down : (declared == 3 ? pilot.up : -1);
-      };
-      int agree = -1;
-      for (int i = state.history_len - 1; i >= 0; --i) {
-        if (state.history[i].r == 0) {
-          agree = i;
-          break;
-        }
-      }
-      if (agree == state.history_len - 1) {
-        start = state.history[agree].pos + 1;
-      } else if (agree >= 0) {
-        const int64_t step = step_of(state.history[agree + 1]);
-        start = step >= 0 ? step : state.history[agree].pos + 1;
-      } else {
-        const int64_t step = step_of(state.history[0]);
-        start = step >= 0 ? step : state.history[0].start;
-      }
+      const int64_t step =
+          declared == 1 ? state.follow.down : (declared == 3 ? state.follow.up : -1);
+      if (state.agree_found && state.follow_found)
+        start = step >= 0 ? step : state.agree.pos + 1;
+      else if (state.agree_found)
+        start = state.agree.pos + 1;
+      else
+        start = step >= 0 ? step : state.follow.start;
     }
 
     if (declared >= 0) {
@@ -506,10 +512,13 @@ void Model::State::detect(int p, uint64_t n, CycleRec& rec, const bool* down, co
         state.locked = true;
         state.acquired = true;
       }
-      state.history_len = 0;
     } else if (decision.loss) {
       state.locked = false;
+    }
+    if (declared >= 0 || decision.loss) {
       state.history_len = 0;
+      state.agree_found = false;
+      state.follow_found = false;
     }
   }
 

@@ -1160,6 +1160,168 @@ void test_restart_with_slip() {
   check_eq(probe.c_ref[0], 0, name + "c_ref of X at 0");
 }
 
+// X and Y of the same sent symbols, each through its own channel phase
+Stream make_pair_stream(int cycles, int frame, int period,
+                        const std::function<double(int64_t)>& phase_x,
+                        const std::function<double(int64_t)>& phase_y) {
+  Stream stream = make_stream(cycles, frame, period, 0x7FFF, 0x5A5A, phase_x);
+  const Stream other = make_stream(cycles, frame, period, 0x7FFF, 0x5A5A, phase_y);
+  for (int n = 0; n < cycles; ++n) stream.rx[n][1] = other.rx[n][1];
+  return stream;
+}
+
+// first output position of one polarization that is not rotq(rotq(sat(R(x,
+// b)), q), c), or -1
+int64_t first_difference(const Bench& bench, const Stream& stream, int pol, int cycles,
+                         const std::function<int(int64_t)>& b_of,
+                         const std::function<int(int64_t)>& q_of,
+                         const std::function<int(int64_t)>& c_of) {
+  for (int k = 0; k < cycles && k < static_cast<int>(bench.outs.size()); ++k) {
+    for (int l = 0; l < kLanes; ++l) {
+      const int64_t pos = static_cast<int64_t>(k) * kLanes + l;
+      const Rot r = rotate_fine(stream.rx[k][pol][l], b_of(pos));
+      const Sym y = rotate_quarter(Sym{saturate(r.i), saturate(r.q)}, q_of(pos));
+      if (!same(bench.outs[k].sym[pol][l], rotate_quarter(y, c_of(pos)))) return pos;
+    }
+  }
+  return static_cast<int>(bench.outs.size()) < cycles ? static_cast<int64_t>(cycles) * kLanes : -1;
+}
+
+std::vector<int> slip_cycles(const Bench& bench, int pol, int cycles) {
+  std::vector<int> seen;
+  for (int k = 0; k < cycles && k < static_cast<int>(bench.outs.size()); ++k)
+    if (bench.outs[k].slip[pol]) seen.push_back(k);
+  return seen;
+}
+
+int quarter_errors(const Bench& bench, const Stream& stream, int pol, int cycles) {
+  int wrong = 0;
+  for (int k = 0; k < cycles && k < static_cast<int>(bench.outs.size()); ++k)
+    for (int l = 0; l < kLanes; ++l)
+      wrong += quadrant(bench.outs[k].sym[pol][l]) != quadrant(stream.sent[k][pol][l]);
+  return wrong;
+}
+
+// The specification's example of a start older than the history. K = 2,
+// P = 28, V = 8, F = 64, both polarizations at 0.2 rad, and X turns by
+// +pi/2 from lane 48 of cycle 100. Pilots 0 and 28 of cycle 100 agree, 56
+// and 84 do not, and the slip of X is declared on cycle 102 with T = 7 and
+// with T = 8. By then the pilot at lane 28 has left the history, and the
+// start is the symbol after it, lane 29 of cycle 100 (lane 85 by the rule
+// that searched the history alone). Lanes 29 to 47 leave wrong.
+void run_old_agree_case(int threshold) {
+  const int64_t jump = kLanes * 100 + 48;
+  const int64_t start = kLanes * 100 + 29;
+  Stream stream = make_pair_stream(
+      150, 64, 28, [&](int64_t pos) { return pos < jump ? 0.2 : 0.2 + M_PI / 2; },
+      [](int64_t) { return 0.2; });
+  const std::string name = "agreeing pilot out of the history, T = " + std::to_string(threshold) + ": ";
+  bool estimates = true;
+  for (int s = 0; s < 150 * kNumSub; ++s)
+    for (int p = 0; p < kPols; ++p)
+      estimates &= argmin_of(&stream.rx[s / kNumSub][p][kSub * (s % kNumSub)]) == 10;
+  check(estimates, name + "stream's own estimates");
+
+  Bench bench;
+  bench.reset();
+  configure(bench, 0x0802 | static_cast<uint32_t>(threshold) << 12, 64);
+
+  // the decision of cycle n is seen once tick n + DET_TICKS has been taken
+  bench.feed(stream, 0, 102 + kDetTicks);
+  check_eq(bench.model.probe().c_ref[0], 0, name + "no slip of X decided on cycle 101");
+  bench.feed(stream, 102 + kDetTicks, 103 + kDetTicks);
+  check_eq(bench.model.probe().c_ref[0], 1, name + "slip of X decided on cycle 102");
+  bench.feed(stream, 103 + kDetTicks, 150);
+  bench.idle(4);
+
+  auto fine = [](int64_t) { return 10; };
+  auto none = [](int64_t) { return 0; };
+  check_eq(first_difference(bench, stream, 0, 110, fine, none,
+                            [&](int64_t pos) { return pos >= start ? 1 : 0; }),
+           int64_t{-1}, name + "X outputs bit for bit, first difference");
+  check_eq(first_difference(bench, stream, 1, 110, fine, none, none), int64_t{-1},
+           name + "Y outputs bit for bit, first difference");
+  check(slip_cycles(bench, 0, 110) == std::vector<int>{0, 100}, name + "out_slip cycles of X");
+  check(slip_cycles(bench, 1, 110) == std::vector<int>{0}, name + "out_slip cycles of Y");
+  check_eq(quarter_errors(bench, stream, 0, 110), 19, name + "symbols of X a quarter turn off");
+  check_eq(bench.read(kCntSlipX), 1u, name + "CNT_SLIP_X");
+  check_eq(bench.read(kCntSlipX + 8), 0u, name + "CNT_SLIP_Y");
+  check_eq(bench.read(kCntAcqX), 1u, name + "CNT_ACQ_X");
+  check_eq(bench.read(kCntMismX), 10u, name + "CNT_MISM_X");
+  check_eq(bench.read(kCntMismY), 0u, name + "CNT_MISM_Y");
+}
+
+// As above with K = 0 and a step instead of a blind turn. The channel moves
+// from b = 0 to b = 15 at lane 48 of cycle 100, so the unwrapper takes a
+// down-step there, and pilots 56 and 84 of cycle 100 vote 1. The slip on
+// cycle 102 starts at the step, which lies in the interval of the pilot
+// after the agreeing one at lane 28, so no symbol leaves wrong.
+void test_old_agree_step() {
+  const int64_t jump = kLanes * 100 + 48;
+  auto after = [&](int64_t pos) { return pos >= jump; };
+  Stream stream = make_stream(150, 64, 28, 0x7FFF, 0x5A5A,
+                              [&](int64_t pos) { return test_phase(after(pos) ? 15 : 0); });
+  const std::string name = "step after an agreeing pilot out of the history: ";
+  bool estimates = true;
+  for (int s = 0; s < 150 * kNumSub; ++s)
+    estimates &= argmin_of(&stream.rx[s / kNumSub][0][kSub * (s % kNumSub)]) ==
+                 (after(static_cast<int64_t>(s) * kSub) ? 15 : 0);
+  check(estimates, name + "stream's own estimates");
+
+  Bench bench;
+  bench.reset();
+  configure(bench, 0x7800, 64);
+  bench.feed(stream, 0, 150);
+  bench.idle(4);
+  check_outputs(
+      bench, stream, 110, [&](int64_t pos) { return after(pos) ? 15 : 0; },
+      [&](int64_t pos) { return after(pos) ? 3 : 0; },
+      [&](int64_t pos) { return after(pos) ? 1 : 0; }, name);
+  check_slips(bench, 110, {0, 100}, name);
+  check_eq(quarter_errors(bench, stream, 0, 110), 0, name + "symbols a quarter turn off");
+  check_eq(bench.read(kCntSlipX), 1u, name + "CNT_SLIP_X");
+}
+
+// A loss of lock followed by a relock with no agreeing pilot among more
+// than 8 since the clear. P = 28, V = 8, T = 6, K = 2 at 0.2 rad. From cycle
+// 20 the pilots alone turn by +pi/2 and -pi/2 in turn, so they vote 1, 3,
+// 1, 3 and the lock is lost on cycle 21. Cycles 22 to 24 add 12 more such
+// pilots, and from cycle 25 everything turns by +pi/2, so the relock of 1
+// comes on cycle 25 with 16 pilots since the clear. It starts at the first
+// symbol of the interval of the first of them (lane 0 of cycle 22), lane 85
+// of cycle 21, and not at that of the oldest pilot in the history (lane 85
+// of cycle 23).
+void test_relock_without_agreement() {
+  const int64_t turn = kLanes * 25;
+  auto phase = [&](int64_t pos) {
+    if (pos >= turn) return 0.2 + M_PI / 2;
+    if (pos >= kLanes * 20 && pos % 28 == 0) return 0.2 + (pos / 28 % 2 == 0 ? 1 : -1) * M_PI / 2;
+    return 0.2;
+  };
+  Stream stream = make_stream(80, 64, 28, 0x7FFF, 0x5A5A, phase);
+  const std::string name = "relock with no agreeing pilot since the loss: ";
+  bool estimates = true;
+  for (int s = 0; s < 80 * kNumSub; ++s)
+    estimates &= argmin_of(&stream.rx[s / kNumSub][0][kSub * (s % kNumSub)]) == 10;
+  check(estimates, name + "stream's own estimates");
+
+  Bench bench;
+  bench.reset();
+  configure(bench, 0x6802, 64);
+  bench.feed(stream, 0, 80);
+  bench.idle(4);
+  const int64_t start = kLanes * 21 + 85;
+  check_outputs(
+      bench, stream, 40, [](int64_t) { return 10; }, [](int64_t) { return 0; },
+      [&](int64_t pos) { return pos >= start ? 1 : 0; }, name);
+  check_slips(bench, 40, {0, 21}, name);
+  check_eq(bench.read(kCntLossX), 1u, name + "CNT_LOSS_X");
+  check_eq(bench.read(kCntAcqX), 2u, name + "CNT_ACQ_X");
+  check_eq(bench.read(kCntSlipX), 0u, name + "CNT_SLIP_X");
+  check_eq(bench.read(kCntMismX), 24u, name + "CNT_MISM_X");
+  check_eq(bench.read(kStatus), 0xEu, name + "STATUS framed and locked again");
+}
+
 // C3: random input at V = T = 1, P = 28, so that events come nearly every
 // cycle. The model aborts if an event falls before the previous one, if an
 // output cycle holds more than one restart or more than two other events, or
@@ -1326,6 +1488,10 @@ int main() {
   test_correction_on();
   test_previous_event_limit();
   test_restart_with_slip();
+  run_old_agree_case(7);
+  run_old_agree_case(8);
+  test_old_agree_step();
+  test_relock_without_agreement();
   test_event_storm(false);
   test_event_storm(true);
   test_random_traffic();
