@@ -97,6 +97,7 @@ struct Decision {
   bool limited_back = false;
   bool limited_event = false;
   bool corr_on = false;
+  bool beyond_history = false;  // the start came from a pilot the history no longer holds
   std::string history;
 };
 
@@ -108,6 +109,7 @@ class Detector {
     c_ref_ = 0;
     locked_ = false;
     history_.clear();
+    since_clear_.clear();
     interval_start_ = 0;
     last_down_ = -1;
     last_up_ = -1;
@@ -165,6 +167,7 @@ class Detector {
       for (const HistoryPilot& p : fresh) {
         d.mismatches += p.r != 0;
         history_.push_back(p);
+        since_clear_.push_back(p);
       }
       while (int(history_.size()) > kHistory) history_.pop_front();
       d.history = describe();
@@ -193,7 +196,7 @@ class Detector {
           d.rule = "first";
           start = floor_back;
         } else {
-          start = position(d.k, d.rule);
+          start = position(d.k, d.rule, d.beyond_history);
         }
         if (start < floor_back) {
           d.limited_back = true;
@@ -207,10 +210,12 @@ class Detector {
         locked_ = true;
         acquired_ = acquired_ || d.acq;
         history_.clear();
+        since_clear_.clear();
         declared_with_event = in.settings.corr_en;
       } else if (d.loss) {
         locked_ = false;
         history_.clear();
+        since_clear_.clear();
       }
     }
 
@@ -230,40 +235,43 @@ class Detector {
   bool locked() const { return locked_; }
 
  private:
-  // start of a slip of k, or of a relock, from the history before the clear
-  long position(int k, std::string& rule) const {
+  // Start of a slip of k, or of a relock, searched among every pilot since
+  // the last clear. The agreeing pilot can be older than the history keeps.
+  long position(int k, std::string& rule, bool& beyond_history) const {
     auto right_step = [k](const HistoryPilot& p) -> long {
       if (k == 1) return p.down;
       if (k == 3) return p.up;
       return -1;
     };
+    const int count = int(since_clear_.size());
     int a = -1;
-    for (int h = 0; h < int(history_.size()); h++)
-      if (history_[h].r == 0) a = h;
-    if (a >= 0 && a + 1 < int(history_.size())) {
-      long s = right_step(history_[a + 1]);
+    for (int h = 0; h < count; h++)
+      if (since_clear_[h].r == 0) a = h;
+    beyond_history = count > kHistory && (a < 0 || a < count - kHistory);
+    if (a >= 0 && a + 1 < count) {
+      long s = right_step(since_clear_[a + 1]);
       if (s >= 0) {
         rule = "after-a-step";
         return s;
       }
       rule = "after-a";
-      return history_[a].pos + 1;
+      return since_clear_[a].pos + 1;
     }
     if (a >= 0) {
       rule = "a-newest";
-      return history_[a].pos + 1;
+      return since_clear_[a].pos + 1;
     }
-    long s = right_step(history_.front());
+    long s = right_step(since_clear_.front());
     if (s >= 0) {
-      rule = "oldest-step";
+      rule = "first-step";
       return s;
     }
-    rule = "oldest-start";
-    return history_.front().start;
+    rule = "first-start";
+    return since_clear_.front().start;
   }
 
   std::string describe() const {
-    std::string text;
+    std::string text = " " + std::to_string(since_clear_.size()) + " since the clear,";
     char buffer[96];
     for (const HistoryPilot& p : history_) {
       std::snprintf(buffer, sizeof buffer, " [pos %ld r %d start %ld down %ld up %ld]", p.pos, p.r,
@@ -276,6 +284,7 @@ class Detector {
   int c_ref_;
   bool locked_;
   std::deque<HistoryPilot> history_;
+  std::vector<HistoryPilot> since_clear_;
   long interval_start_;
   long last_down_;
   long last_up_;
@@ -483,6 +492,41 @@ std::vector<Run> directed_runs(Rng& rng) {
     }
     b.run(10);
     add(std::string("loss and relock") + (variant ? ", agreeing pilot" : ""), b);
+  }
+
+  // P = 28 with V = 8 and T = 6 to 8: four pilots a cycle, so the agreeing
+  // pilot has often left the history by the time the vote reaches T
+  for (int t = 6; t <= 8; t++) {
+    for (int j = 0; j < kNumSub; j++) {
+      for (int with_step = 0; with_step < 2; with_step++) {
+        Builder b(rng);
+        b.active = make_settings(0, 8, t, 64, true);
+        b.frames_from(1);
+        b.run(6);
+        b.jump(1 + b.pick(3), j, with_step);
+        b.run(6);
+        add("P 28 T " + std::to_string(t) + " jump at sub-block " + std::to_string(j) +
+                (with_step ? ", step" : ", no step"),
+            b);
+      }
+    }
+  }
+
+  // Loss and relock with no agreeing pilot among the 16 since the loss. The
+  // pilots alternate between 1 and 3, so no k reaches T = 6 until the
+  // channel settles. The step variant puts a down-step in the interval of
+  // the first pilot after the loss.
+  for (int with_step = 0; with_step < 2; with_step++) {
+    Builder b(rng);
+    b.active = make_settings(0, 8, 6, 64, true);
+    b.frames_from(1);
+    b.run(6);
+    b.with({1, 3, 1, 3});
+    b.with({1, 3, 1, 3}, with_step ? 1 << 6 : 0);
+    for (int i = 0; i < 3; i++) b.with({1, 3, 1, 3});
+    b.channel = 1;
+    b.run(6);
+    add(std::string("relock after 16 disagreeing pilots") + (with_step ? ", step" : ""), b);
   }
 
   // A long doubt between the agreeing pilot and the slip takes the start
@@ -949,6 +993,7 @@ class Checker {
     if (d.slip) cover["slip of " + std::to_string(d.k)]++;
     if (d.loss) cover["loss of lock"]++;
     if (!d.rule.empty()) cover["rule " + d.rule]++;
+    if (!d.rule.empty() && d.beyond_history) cover["rule " + d.rule + " beyond the history"]++;
     if (d.first && e.cycle < kBackLimit) cover["first acquisition before cycle 16"]++;
     if (d.first && e.cycle > kBackLimit) cover["first acquisition after cycle 16"]++;
     if (d.limited_back) cover["start limited by n - 16"]++;
@@ -1012,8 +1057,10 @@ int main(int argc, char** argv) {
   std::vector<std::string> needs = {
       "acquisition of 0", "acquisition of 1", "acquisition of 2", "acquisition of 3",
       "slip of 1", "slip of 2", "slip of 3", "loss of lock", "relock",
-      "rule after-a-step", "rule after-a", "rule a-newest", "rule oldest-step",
-      "rule oldest-start", "first acquisition before cycle 16",
+            "rule after-a-step", "rule after-a", "rule a-newest", "rule first-step",
+      "rule first-start", "rule after-a-step beyond the history",
+      "rule after-a beyond the history", "rule first-start beyond the history",
+      "rule first-step beyond the history", "first acquisition before cycle 16",
       "first acquisition after cycle 16", "start limited by n - 16",
       "start limited by the previous event", "restart event",
       "declaration's event limited by its own restart", "two events in one cycle",
