@@ -13,8 +13,9 @@ import time
 LANES = 112
 WARMUP = 256  # cycles, the first frame after the reset
 TAIL = 48  # cycles fed after the window so that its last output leaves
-CHANNEL = ["--es-n0-db", "13.3", "--linewidth", "2e-6", "--freq-offset", "2e-4", "--psel", "1"]
-PERIOD = 56
+CHANNEL = ["--es-n0-db", "13.3", "--linewidth", "2e-6", "--freq-offset", "2e-4"]
+PERIODS = (28, 56, 112, 224)
+RESET_SETTINGS = {"k": 2, "period": 56, "v": 4, "t": 3}
 
 TRACKING_SYMBOLS = 10**7
 TRACKING_RATIO = 1.25
@@ -22,19 +23,24 @@ SLIP_SYMBOLS = 10**8
 SLIP_CHUNKS = 10
 SLIP_RATE = 1e-6
 JUMPS = 1000
-JUMP_GAP = 20 * PERIOD
+# Four pilots a cycle with T of 6 or more is where the agreeing pilot can
+# leave the 8-pilot history before the vote decides.
+JUMP_SETTINGS = [RESET_SETTINGS] + [{"k": 2, "period": 28, "v": 8, "t": t} for t in (6, 7, 8)]
 
 
-def run_chunk(args, name, seed, measure, extra):
+def run_chunk(args, name, seed, measure, extra, settings=RESET_SETTINGS):
     """Writes one channel, runs it through the model and returns its figures."""
     folder = os.path.join(args.out, name)
     start = time.monotonic()
     shutil.rmtree(folder, ignore_errors=True)
     cycles = WARMUP + measure + TAIL
+    psel = PERIODS.index(settings["period"])
     subprocess.run([sys.executable, args.channel, folder, "--cycles", str(cycles), "--seed", str(seed),
-                    "--phase"] + CHANNEL + extra, check=True)
+                    "--phase", "--psel", str(psel)] + CHANNEL + extra, check=True)
     generated = time.monotonic()
-    result = subprocess.run([args.runner, folder, "--warmup", str(WARMUP), "--measure", str(measure)],
+    result = subprocess.run([args.runner, folder, "--warmup", str(WARMUP), "--measure", str(measure),
+                             "--k", str(settings["k"]), "--v", str(settings["v"]),
+                             "--t", str(settings["t"])],
                             check=True, capture_output=True, text=True)
     figures = {}
     for line in result.stdout.splitlines():
@@ -109,22 +115,38 @@ def slips(args):
 
 
 def jumps(args):
-    measure = math.ceil((JUMPS + 2) * 2 * JUMP_GAP / LANES)
-    extra = ["--jumps", str(JUMPS), "--jump-gap", str(JUMP_GAP), "--jump-after", str(WARMUP * LANES + JUMP_GAP)]
-    [figures] = run_all(args, [("jumps", args.seed + 5000, measure, extra)])
-    passed = (figures["jumps"] == JUMPS and figures["jump_uncorrected"] == 0
-              and figures["jump_over_p"] == 0)
+    jobs = []
+    for index, settings in enumerate(JUMP_SETTINGS):
+        gap = 20 * settings["period"]
+        measure = math.ceil((JUMPS + 2) * 2 * gap / LANES)
+        extra = ["--jumps", str(JUMPS), "--jump-gap", str(gap), "--jump-after", str(WARMUP * LANES + gap)]
+        jobs.append((f"jumps_{index}", args.seed + 5000, measure, extra, settings))
+    runs = run_all(args, jobs)
+
     lines = [
         "Target 5, injected jumps of +pi/2, -pi/2 and pi, at least 20 pilot periods apart",
-        f"  seed {figures['seed']}, {figures['jumps']} jumps on both polarizations, "
-        f"{figures['measured_symbols_per_pol']} symbols per polarization",
-        f"  jumps not corrected                {figures['jump_uncorrected']}",
-        f"  jumps leaving more than P errors   {figures['jump_over_p']}",
-        f"  most errors of one jump            {figures['jump_worst_errors']}  (limit P = {PERIOD})",
-        f"  errors before the first jump       {figures['quarter_before_jumps']}",
-        f"  slips X, Y                         {figures['count_slip_x']}, {figures['count_slip_y']}",
-        f"  run time                           {figures['seconds_channel']:.1f} s channel, "
-        f"{figures['seconds_model']:.1f} s model",
+        f"  seed {runs[0]['seed']}, {JUMPS} jumps on both polarizations per setting, "
+        f"counted per polarization",
+        "  setting             jumps  not corrected  over P  most errors  slips X, Y   result",
+    ]
+    passed = True
+    for settings, figures in zip(JUMP_SETTINGS, runs):
+        period = settings["period"]
+        ok = (figures["jumps"] == JUMPS and figures["jump_uncorrected"] == 0
+              and figures["jump_over_p"] == 0)
+        passed = passed and ok
+        name = f"P {period} K {settings['k']} V {settings['v']} T {settings['t']}"
+        slips_xy = f"{figures['count_slip_x']}, {figures['count_slip_y']}"
+        lines.append(f"  {name:18}  {figures['jumps']:5}  {figures['jump_uncorrected']:13}  "
+                     f"{figures['jump_over_p']:6}  {figures['jump_worst_errors']:5} of {period:3}  "
+                     f"{slips_xy:11}  {'PASS' if ok else 'FAIL'}")
+    lines += [
+        f"  errors before the first jump       "
+        f"{', '.join(str(figures['quarter_before_jumps']) for figures in runs)}",
+        f"  symbols per polarization           "
+        f"{', '.join(str(figures['measured_symbols_per_pol']) for figures in runs)}",
+        f"  run time                           {sum(f['seconds_channel'] for f in runs):.1f} s channel, "
+        f"{sum(f['seconds_model'] for f in runs):.1f} s model, summed over settings",
     ]
     return passed, lines
 

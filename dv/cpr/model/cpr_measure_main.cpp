@@ -64,15 +64,26 @@ struct JumpTally {
 }  // namespace
 
 int main(int argc, char** argv) {
-  if (argc < 2) die("usage: cpr_measure CHANNEL_DIR [--warmup CYCLES] [--measure CYCLES]");
+  if (argc < 2)
+    die("usage: cpr_measure CHANNEL_DIR [--warmup CYCLES] [--measure CYCLES] [--k K] [--v V] "
+        "[--t T]");
   const std::string dir = argv[1];
   int64_t warmup = 256;
   int64_t measure = -1;
+  uint32_t half = 2;
+  uint32_t votes = 4;
+  uint32_t threshold = 3;
   for (int a = 2; a + 1 < argc; a += 2) {
     if (!std::strcmp(argv[a], "--warmup"))
       warmup = std::atoll(argv[a + 1]);
     else if (!std::strcmp(argv[a], "--measure"))
       measure = std::atoll(argv[a + 1]);
+    else if (!std::strcmp(argv[a], "--k"))
+      half = static_cast<uint32_t>(std::atoi(argv[a + 1]));
+    else if (!std::strcmp(argv[a], "--v"))
+      votes = static_cast<uint32_t>(std::atoi(argv[a + 1]));
+    else if (!std::strcmp(argv[a], "--t"))
+      threshold = static_cast<uint32_t>(std::atoi(argv[a + 1]));
     else
       die(std::string("unknown option ") + argv[a]);
   }
@@ -135,13 +146,13 @@ int main(int argc, char** argv) {
     in.pwrite = false;
   };
 
-  // the channel's pilots and frames, with K = 2, V = 4 and T = 3
+  // the channel's pilots and frames, and K, V and T (2, 4 and 3 unless given)
   for (int n = 0; n < 2; ++n) {
     model.outputs(in);
     model.step(in);
   }
   const uint32_t psel = static_cast<uint32_t>(header_value(header, "psel"));
-  write(0x010, 0x3402 | psel << 4);
+  write(0x010, (half & 3) | psel << 4 | (votes & 15) << 8 | (threshold & 15) << 12);
   write(0x014, static_cast<uint32_t>(header_value(header, "frame")));
   write(0x018, static_cast<uint32_t>(header_value(header, "seed_x")));
   write(0x01C, static_cast<uint32_t>(header_value(header, "seed_y")));
