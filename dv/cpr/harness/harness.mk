@@ -33,6 +33,7 @@ CPR_TOP_TESTS := \
 	cpr_top_full_rate cpr_top_random_gaps \
 	cpr_top_commit_frame_start cpr_top_commit_pending cpr_top_settings_midstream cpr_top_commit_random \
 	cpr_top_jump_pilot cpr_top_jump_boundary cpr_top_jump_double cpr_top_frequency_steps \
+	cpr_top_slip_start_t7 cpr_top_slip_start_t8 cpr_top_jump_random_p28 \
 	cpr_top_zero_input cpr_top_saturated_input cpr_top_zero_queue \
 	cpr_top_frame_missing cpr_top_frame_stray cpr_top_frame_moved \
 	cpr_top_bypass_toggle cpr_top_correction_off_jump cpr_top_restart_meets_slip \
