@@ -285,11 +285,15 @@ was none since the datapath reset) to the pilot itself, inclusive. Pilot
 positions in cycles that do not vote close intervals too. A down-step can
 explain a slip of 1 and an up-step a slip of 3, and no step explains 0 or 2.
 
-The start of a slip is searched among every pilot appended to the history
-since it was last cleared (or since the datapath reset), in the order they
-were appended, and not only among the 8 that the history keeps. With four
-pilots a cycle and T of 6 or more, the last pilot that agreed can leave the
-history before the vote reaches T. For these pilots the detector keeps:
+The start of a slip is searched among the pilots appended to the history
+since the last declaration, and not only among the 8 that the history
+keeps, because with V = 8 the last pilot that agreed can leave the history
+before the vote reaches T (P = 28 with T of 6 or more, for example). After a
+slip or an acquisition the search starts again from the pilots of the
+deciding cycle, with r taken again against the new c_ref, so a pilot of that
+cycle that already agrees with the new correction can be a. After a loss of
+lock, and after the datapath reset, it starts with no pilot. For the pilots
+searched, in the order they were appended, the detector keeps:
 
 * a, the newest of them with r = 0, if there is one;
 * the pilot appended right after a, or the first of them when none has
@@ -297,12 +301,15 @@ history before the vote reaches T. For these pilots the detector keeps:
   interval.
 
 A slip of k, or an acquisition of k other than the first since the datapath
-reset, declared on input cycle n, is given a start position. The pilots
-searched are those before the clear, this cycle's included.
+reset, declared on input cycle n, is given a start position from the pilots
+searched before the declaration, this cycle's included, with r against c_ref
+as it stood before this cycle.
 
 * If a exists and a pilot follows it, the start is the last step of the
-  right kind in the interval of the pilot after a, if there is one, and
-  otherwise the symbol after a.
+  right kind in the interval of the pilot after a, if that interval begins
+  right after a and holds one, and otherwise the symbol after a. The
+  interval begins later when a cycle that did not vote holds a pilot
+  position between the two.
 * If a is the newest pilot, the start is the symbol after a.
 * If no pilot has r = 0, the start is the last step of the right kind in the
   interval of the first pilot, if there is one, and otherwise the first
@@ -315,13 +322,14 @@ Every start is then limited from below by 112 max(n - BACK_LIMIT, 0) (lane
 0 of cycle n - 16) and by the position of the previous event of the
 polarization since the datapath reset. The result is the event's position.
 
-These rules bound the error of an abrupt quarter- or half-turn jump on a
-noiseless channel, at every legal setting, while the polarization is locked
-with framing confirmed and no earlier event lies after the last pilot before
-the jump. That pilot is then a, at most V P symbols (16 cycles) before the
-deciding cycle, and the start lies in the interval of the pilot after a,
+These rules bound the error of a single abrupt quarter- or half-turn jump
+on a noiseless channel, at every legal P, V and T. Let p be the last pilot
+before the jump, and take correction on, bypass off, the polarization locked
+before the cycle of p, and framing confirmed in every cycle from p to the
+deciding cycle. Then p is a, at most V P symbols (16 cycles) before the
+deciding cycle, and the start lies in the interval of the pilot after p,
 which also holds the jump. The jump therefore leaves fewer than P data
-symbols with a quarter-turn error.
+symbols with a wrong correction.
 
 Events
 ~~~~~~
