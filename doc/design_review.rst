@@ -527,3 +527,76 @@ reviewed by a second reviewer before the units were merged.
      - None. LAT_TICKS = 34 keeps two ticks beyond the reach of an event,
        and the latency target holds.
      - ``make synth-cyb_cpr_delay``
+
+Review of the slip position search
+----------------------------------
+
+The start of a slip was first searched only among the 8 pilots of the vote
+history. With V = 8 the last pilot that agreed could leave the history
+before the vote reached T, so the search was widened to every pilot since
+the last declaration. A reviewer who had no part in that change reviewed the
+new rule from the requirements, the plan and the specification, working the
+cases through a pilot-level model of the specification's text. Findings 1 to
+3 changed the rule again, and the fixes below are the shipped rule. No fault
+was found in a single jump at every legal P, V and T (k = 1, 2 and 3, F of
+1, 64 and 67, and 3 and 5 at P = 224), in the reach of BACK_LIMIT, in a
+relock after a loss of lock, or in a restart on the deciding cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 28 30
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A second jump soon after a declaration. P = 28, V = 8, T = 5, jumps
+       of +pi/2 at m:10 and m+1:40. The slip declared on m+1 clears the
+       search and drops the pilots m+1:56 and m+1:84, so the slip declared
+       on m+3 starts at m+1:85 and leaves 43 data symbols wrong, against the
+       stated bound of fewer than P.
+     - High
+     - After a slip or an acquisition the search starts again from the
+       deciding cycle's pilots, with r against the new c_ref. The second
+       slip starts at m+1:29 and leaves 11. The bound is stated for a single
+       jump, with the polarization locked before the cycle of the last
+       pilot before it.
+     - ``cpr_top_slip_second_jump``, ``cpr_model_test`` and
+       ``cpr_unit_pilot``
+   * - 2
+     - The same at the first acquisition. A jump at f+1:40 after the first
+       frame start at f gives an acquisition of 0 on f+1, and the slip on
+       f+3 starts at f+1:85.
+     - Medium
+     - The same fix. The slip starts at f+1:29.
+     - ``cpr_top_slip_after_acquisition`` and ``cpr_model_test``
+   * - 3
+     - Pilot positions of cycles that did not vote lie between a and the
+       next appended pilot. P = 112, V = 4, T = 3, framing in doubt on n+1
+       to n+7, a jump at n+2:32 and a down-step at n+7:48. The start falls
+       on the step and leaves 571 symbols wrong, where the symbol after a
+       leaves 253.
+     - Medium
+     - A step is taken only from an interval that begins right after a,
+       and otherwise the start is the symbol after a.
+     - ``cpr_top_slip_gap``, ``cpr_model_test`` and ``cpr_unit_pilot``
+   * - 4
+     - The bound's conditions let correction be off or bypass on, did not
+       say in which cycles framing is confirmed, and called a half-turn
+       error a quarter-turn one.
+     - Low
+     - Correction on, bypass off, framing confirmed from the last pilot
+       before the jump to the deciding cycle, and "a wrong correction".
+     - none, wording
+   * - 5
+     - The reason given (four pilots a cycle and T of 6 or more) is too
+       narrow. With V = 8 the agreeing pilot also leaves the history at
+       P = 28 with T = 5, at P = 56 with T = 7 or 8, and at P = 112 or 224
+       with T = 8.
+     - Low
+     - The reason is stated for V = 8, with P = 28 and T of 6 or more as
+       an example.
+     - ``make cpr-measure`` (``cpr_measure_jumps`` at P = 28, V = 8 and
+       T = 6 to 8)
