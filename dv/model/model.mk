@@ -86,13 +86,20 @@ model-galois: $(MODEL_BUILD)/code_check
 	$(call model_check,$@,{ $(MODEL_PYTHON_CMD); \
 	  $$py $(MODEL_PYDIR)/check_bch_galois.py --driver $(MODEL_BUILD)/code_check; })
 
-# correction measurements, outside CI; CORRECTION_ONLY names groups to run alone
+# Correction measurements, outside CI. CORRECTION_ONLY names groups to run
+# alone, and such a run fails, because the judged targets it leaves out are
+# counted as missed.
 CORRECTION_ONLY ?=
+MODEL_RUN_CHECK := $(or $(RUN_CHECK),dv/scripts/run_check.sh)
+MODEL_CORRECTION_TIMEOUT ?= 3600
 
 model-correction: $(MODEL_BUILD)/cyb_run
-	@$(MODEL_PYTHON_CMD); $$py $(MODEL_PYDIR)/run_correction.py --runner $(MODEL_BUILD)/cyb_run \
+	@$(MODEL_PYTHON_CMD); status=0; \
+	  $(MODEL_RUN_CHECK) --timeout $(MODEL_CORRECTION_TIMEOUT) correction $@ -- \
+	  $$py $(MODEL_PYDIR)/run_correction.py --runner $(MODEL_BUILD)/cyb_run \
 	  --gen $(MODEL_PYDIR)/gen_llr.py --jobs $(MODEL_JOBS) --out $(MODEL_BUILD)/correction \
-	  --report $(MODEL_BUILD)/correction_report.txt $(if $(CORRECTION_ONLY),--only $(CORRECTION_ONLY))
+	  --report $(MODEL_BUILD)/correction_report.txt $(if $(CORRECTION_ONLY),--only $(CORRECTION_ONLY)) \
+	  || status=1; echo "report: $(MODEL_BUILD)/correction_report.txt"; exit $$status
 
 # alpha and beta sweeps on the tuning seeds
 .PHONY: correction-tuning

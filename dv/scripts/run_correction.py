@@ -194,6 +194,10 @@ def chunk_command(args, run, blocks, seed, diagnosis=None):
             + " ".join(map(shlex.quote, model)) + f" <{stream}")
 
 
+# figures every chunk must report
+FIGURES = ("blocks", "payload_bits", "pre_errors", "post_errors", "error_blocks",
+           *(f"uncorr{stage}" for stage in range(1, 6)))
+
 # one thread per generator, so that a job is one pipeline of two processes
 SINGLE_THREAD = {name: "1" for name in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS")}
 
@@ -211,18 +215,30 @@ def execute(command):
     started = time.time()
     done = subprocess.run(["bash", "-c", command], capture_output=True, text=True,
                           env={**os.environ, **SINGLE_THREAD})
+    if done.returncode != 0:
+        raise RuntimeError(f"run failed ({done.returncode}): {command}\n{done.stderr}")
     fields = {}
     for word in done.stdout.split():
-        key, _, value = word.partition("=")
-        fields[key] = float(value)
+        key, equals, value = word.partition("=")
+        try:
+            fields[key] = float(value)
+        except ValueError:
+            equals = ""
+        if not equals:
+            raise RuntimeError(f"unparsed output {word!r}: {command}\n{done.stdout}")
+    missing = [key for key in FIGURES if key not in fields]
+    if missing:
+        raise RuntimeError(f"no {', '.join(missing)} in the output: {command}\n{done.stdout}")
     fields["wall"] = time.time() - started
-    if done.returncode != 0 or "post_errors" not in fields:
-        raise RuntimeError(f"run failed ({done.returncode}): {command}\n{done.stderr}")
     return fields
 
 
 def total(run, key):
     return sum(r[key] for r in run.results)
+
+
+def complete(run):
+    return len(run.results) == run.chunks
 
 
 def ber_text(errors, bits):
@@ -295,6 +311,10 @@ def report(runs, args, elapsed):
         lines.append(f"{'settings':34} {'BER':>8} {'blocks':>7} {'pre-FEC':>9} {'post err':>9} "
                      f"{'post-FEC':>9} {'err blk':>8} {'unc1..5 per block':>30}")
         for run in (r for r in runs if r.group == group):
+            if not complete(run):
+                lines.append(f"{run.label:34} {run.ber:8.1e} not measured, {len(run.results)} of "
+                             f"{run.chunks} chunks")
+                continue
             bits = total(run, "payload_bits")
             blocks = int(total(run, "blocks"))
             post = int(total(run, "post_errors"))
@@ -308,24 +328,75 @@ def report(runs, args, elapsed):
         if run.diagnose:
             lines += diagnosis_table(run)
 
-    for target in (r for r in runs if r.group == "target-1.4e-2"):
-        post = int(total(target, "post_errors"))
-        blocks = int(total(target, "blocks"))
-        verdict = "met" if post == 0 and blocks >= 10000 else "MISSED"
-        if blocks < 10000:
-            verdict += f" (reduced size: {blocks} blocks)"
-        lines.append(f"Target 1, 42/15/15 with both hard stages, no post-FEC error in 10,000 "
-                     f"blocks at 1.4e-2: {verdict}, {post} errors in {blocks} blocks.")
+    missed = 0
+    if not args.tuning:
+        verdict_lines, missed = verdicts(runs)
+        lines += verdict_lines
+    return "\n".join(lines) + "\n", missed
+
+
+def ber_name(ber):
+    return f"{ber:.1e}".replace("e-0", "e-")
+
+
+def find(runs, group, name, ber):
+    """The complete run of a profile in a group at one BER, or None."""
+    for run in runs:
+        if run.group == group and run.label.startswith(name) and run.ber == ber and complete(run):
+            return run
+    return None
+
+
+def verdicts(runs):
+    """Verdict lines of the judged targets and the reference figures, and the missed count."""
+    lines = ["Judged targets (a target that was not measured is missed):"]
+    missed = 0
+
+    for group, name in (("target-1.4e-2", "own set"), ("target-1.4e-2-release", "release set")):
+        run = find(runs, group, "42/15/15", 1.4e-2)
+        if run is None:
+            verdict, figure = "MISSED", "not measured"
+        else:
+            post = int(total(run, "post_errors"))
+            blocks = int(total(run, "blocks"))
+            verdict = "met" if post == 0 and blocks >= 10000 else "MISSED"
+            figure = f"{post} errors in {blocks} blocks"
+        missed += verdict != "met"
+        lines.append(f"  {verdict:6} 42/15/15 {name}, no post-FEC error in 10,000 blocks at "
+                     f"1.4e-2 ({group}): {figure}")
+
     for ber in (1.5e-2, 1.7e-2, 1.9e-2):
-        pair = [r for r in runs if r.group == "tp-compare" and r.ber == ber]
-        if len(pair) != 2:
-            continue
-        low = total(pair[0], "post_errors")
-        high = total(pair[1], "post_errors")
-        verdict = "met" if high <= low else "MISSED"
-        lines.append(f"Target 2 at {ber:.1e}, 93/93/93 no higher than 42/15/15 (same LLRs): "
-                     f"{verdict}, {int(high)} against {int(low)} errors.")
-    return "\n".join(lines) + "\n"
+        low = find(runs, "tp-compare", "42/15/15", ber)
+        high = find(runs, "tp-compare", "93/93/93", ber)
+        if low is None or high is None:
+            verdict, figure = "MISSED", "not measured"
+        else:
+            low_errors = int(total(low, "post_errors"))
+            high_errors = int(total(high, "post_errors"))
+            verdict = "met" if high_errors <= low_errors else "MISSED"
+            figure = f"{high_errors} against {low_errors} errors"
+        missed += verdict != "met"
+        lines.append(f"  {verdict:6} 93/93/93 no higher than 42/15/15 at {ber_name(ber)}, own sets "
+                     f"(tp-compare): {figure}")
+
+    # The release set is the register reset value, not a shipped profile.
+    lines.append("Reference figures, not judged: both profiles with the release 1.0 set (alpha "
+                 "and beta 8,10,12), while each shipped profile carries its own alpha and beta:")
+    for ber in (1.5e-2, 1.7e-2, 1.9e-2):
+        low = find(runs, "tp-compare-release", "42/15/15", ber)
+        high = find(runs, "tp-compare-release", "93/93/93", ber)
+        if low is None or high is None:
+            figure = "not measured"
+        else:
+            low_errors = int(total(low, "post_errors"))
+            high_errors = int(total(high, "post_errors"))
+            order = "no higher" if high_errors <= low_errors else "higher"
+            figure = f"93/93/93 {order}, {high_errors} against {low_errors} errors"
+        lines.append(f"  93/93/93 against 42/15/15 at {ber_name(ber)}, release set "
+                     f"(tp-compare-release): {figure}")
+
+    lines.append(f"{5 - missed} of 5 judged targets met.")
+    return lines, missed
 
 
 def main():
@@ -365,6 +436,7 @@ def main():
         runs = [r for r in runs if r.group in args.only.split(",")]
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
+    pathlib.Path(args.report).unlink(missing_ok=True)
 
     # Long runs are split into chunks with seeds of their own, each chunk a
     # chain from the all-zero block, so that the jobs stay balanced.
@@ -434,13 +506,15 @@ def main():
                                       "command": command, **result}) + "\n")
             print(f"{run.group}: {run.label} at {run.ber:.1e}: {int(result['post_errors'])} errors "
                   f"in {int(result['blocks'])} blocks, {result['wall']:.0f} s", flush=True)
-    if failed:
-        return 1
-
-    text = report(runs, args, time.time() - started)
+    text, missed = report(runs, args, time.time() - started)
     pathlib.Path(args.report).write_text(text)
     print(text)
-    return 0
+    if failed:
+        print("FAIL a run crashed or its output or diagnosis could not be read", file=sys.stderr)
+    if missed:
+        print(f"FAIL {missed} judged targets missed or not measured", file=sys.stderr)
+        failed = True
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
