@@ -231,26 +231,38 @@ Results
 
 Measured with ``make correction`` with the shipped rule, reset value
 HARD = 0xB, on the measurement seeds: 1000 to 1002 at 1.4e-2 and
-2000 + BER x 1e4 and the next for each comparison. The middle column has the
-release set in both profiles (groups ``target-1.4e-2-release`` and
-``tp-compare-release``), and its run gave the release 1.0 figures again
-exactly. The last column comes from the groups ``target-1.4e-2`` and
-``tp-compare``. One run of both columns and of the variants below took 7.7
-minutes with three jobs.
+2000 + BER x 1e4 and the next for each comparison. The run judges five
+targets and fails, with a FAIL recorded for the check ``model-correction``,
+when any of them is missed or was not measured:
 
-==========================================  ========================  ==========================  ==========================
-Target                                      Before the guard          With the guard              With the guard and the
-                                                                                                  profiles' own alpha, beta
-==========================================  ========================  ==========================  ==========================
-42/15/15, 1.4e-2, 10,000 blocks, no error   missed, 16 in 15 blocks   met, 0 errors               met, 0 errors
-93/93/93 no higher than 42/15/15, 1.5e-2    met, 0 vs 7               met, 0 vs 2                 met, 1 vs 2
-93/93/93 no higher than 42/15/15, 1.7e-2    met, 6,046 vs 6,738       met, 11,104 vs 11,747       met, 64 vs 9,937
-93/93/93 no higher than 42/15/15, 1.9e-2    missed, 248,654 vs        missed, 409,463 vs          met, 161,377 vs
-                                            231,758                   379,144                     374,414
-==========================================  ========================  ==========================  ==========================
+* 42/15/15 with its own set leaves no post-FEC error in at least 10,000
+  blocks at 1.4e-2 (group ``target-1.4e-2``).
+* 42/15/15 with the release set does the same (``target-1.4e-2-release``).
+* 93/93/93 leaves no more post-FEC errors than 42/15/15 at 1.5e-2, 1.7e-2
+  and 1.9e-2, each profile with its own set (``tp-compare``).
 
-The comparisons before the guard ran 600 blocks on other seeds, so only the
-verdicts compare across the columns. The others ran 1,000 blocks per
+The comparisons with the release set in both profiles
+(``tp-compare-release``) are reference figures. The run prints them without
+a verdict, because each shipped profile carries its own alpha and beta and
+neither uses the release set. The figures before the guard are from the
+earlier rule and are not judged either. The last run passed and gave the
+figures below, the release 1.0 figures again exactly. It took 17.5 minutes
+with three jobs on the shared development machine.
+
+==========================================  =====================  ======================  ==========================
+Target                                      Before the guard       With the guard,         With the guard and the
+                                                                   release set             profiles' own alpha, beta
+==========================================  =====================  ======================  ==========================
+42/15/15, 1.4e-2, 10,000 blocks, no error   16 in 15 blocks        met, 0 errors           met, 0 errors
+93/93/93 no higher than 42/15/15, 1.5e-2    0 vs 7                 reference, 0 vs 2       met, 1 vs 2
+93/93/93 no higher than 42/15/15, 1.7e-2    6,046 vs 6,738         reference, 11,104 vs    met, 64 vs 9,937
+                                                                   11,747
+93/93/93 no higher than 42/15/15, 1.9e-2    248,654 vs 231,758     reference, 409,463 vs   met, 161,377 vs
+                                                                   379,144                 374,414
+==========================================  =====================  ======================  ==========================
+
+The comparisons before the guard ran 600 blocks on other seeds, so only
+which profile leaves fewer errors compares across the columns. The others ran 1,000 blocks per
 comparison. With the release set, both profiles have collapsed at 1.9e-2
 (post-FEC BER 9.8e-3 and 1.05e-2) and 93/93/93 is worse. With their own sets
 93/93/93 leaves 4.2e-3 and 42/15/15 9.6e-3, and both still have errors in
@@ -260,10 +272,11 @@ more errors, ``cyb_run --diagnose``), and counts that small do not rank the
 profiles. They show only that 93/93/93 is not worse on these LLRs.
 
 The 42/15/15 set differs from the register reset values (alpha and beta
-8, 10, 12), which software has to overwrite to get it. The targets also hold
-when 42/15/15 keeps the reset values. The middle column gives its 1.4e-2
-run, and 93/93/93 with its own set leaves fewer errors than that 42/15/15 at
-all three BERs (1 against 2, 64 against 11,747 and 161,377 against 379,144).
+8, 10, 12), which software has to overwrite to get it. With the reset values
+42/15/15 still meets the 1.4e-2 target (the middle column), and 93/93/93
+with its own set leaves fewer errors than that 42/15/15 at all three BERs
+(1 against 2, 64 against 11,747 and 161,377 against 379,144). That last
+comparison is read from the report's tables and not judged by the run.
 Making 4, 5, 6 and 16, 20, 24 the reset values would change the RTL and the
 specification, so it is left as a possible next step.
 
