@@ -206,9 +206,13 @@ makes the change smaller than the pipeline (`doc/window.rst`, "Direct copy
 into slice 4"). Every bank kind of the window was synthesized again with
 the store that writes tile by tile, and `doc/window.rst` lists them all.
 They all meet the layout estimate, and all but slice 4's W bank meet the
-ideal clock. The window holds
-7,411,508 flip-flops by synthesized parts and parameters, against the
-architecture's 6.44 Mb.
+ideal clock. The requirements give the window as about 3.4 Mb in ASAP7
+SRAM macros, but it holds 7,411,508 flip-flops and no macro (the window
+parts of `make synth` and the parameters, `doc/window.rst`). Five stages
+each read 12 rows and 12 columns per cycle, which takes banks of up to three
+writes and two reads in the soft slices and six writes and four reads in the
+hard plane, and the ASAP7 SRAM macros of OpenROAD-flow-scripts have a single
+read-write port.
 
 Layout at 480 MHz under the stock OpenROAD-flow-scripts on ASAP7, from one
 config and SDC in `syn/pnr/` (`make pnr`, one unit with `make pnr-<unit>`).
@@ -447,11 +451,14 @@ waived. The units' layouts and netlist runs are in the tables below.
 
 Each line is a missed target, a failing test or a part not yet built.
 
-- The window holds 7,411,508 flip-flops (synthesized parts and parameters)
-  against the architecture's 6.44 Mb. Indexing the tile arrays by bank and
-  the direct copy into slice 4 were tried. The copy pipelines into slices
-  2 and 3 are most of the rest, and a direct copy at boundary 1 to 2 would
-  cost more area than it saves (`doc/window.rst`).
+- The window misses the requirements' about 3.4 Mb in ASAP7 SRAM macros.
+  It holds 7,411,508 flip-flops and no macro (`make synth`, window parts),
+  because the stages' reads need more ports per bank than the single
+  read-write port of the kit's macros. The count is also 15% over the
+  architecture's own 6.44 Mb. Indexing the tile arrays by bank and the
+  direct copy into slice 4 were tried. The copy pipelines into slices 2 and
+  3 are most of the rest, and a direct copy at boundary 1 to 2 would cost
+  more area than it saves (`doc/window.rst`).
 - A whole window slice does not fit a synthesis run on a 24 GB machine, so
   `make synth` runs the window by parts. The read path through the address
   arithmetic, the array and the rotation, and the direct path from slice 3's
