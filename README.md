@@ -363,7 +363,7 @@ listed beside it.
 | `cyb_cpr_estimate` (one of 2) | 37,167 | 4,463 | +24.7 | +33.6 |
 | `cyb_cpr_rotate` (one of 2) | 104,109 | 18,279 | +2.5 | -124.1 |
 | `cyb_cpr_frame` | 718 | 168 | +227.3 | +124.2 |
-| `cyb_cpr_pilot` (one of 2) | 2,704 | 567 | +412.3 | +334.3 |
+| `cyb_cpr_pilot` (one of 2) | 1,485 | 337 | +515.4 | +532.4 |
 | `cyb_cpr_delay` with its queue (one of 2) | 99,200 | 45,185 | +148.8 | +216.0 |
 | `cyb_cpr_ctrl` | 4,508 | 1,007 | +196.0 | +269.0 |
 
@@ -386,7 +386,7 @@ hold buffers that the flow adds.
 |---|---|---|---|---|---|---|---|---|---|
 | `cyb_cpr_ctrl` | whole | 4,834 | +316.2 / 0 | +18.8 / 0 | +599.5 / 0 | +13.2 / 0 | 0 | 0 | proved |
 | `cyb_cpr_frame` | whole | 941 | +655.4 / 0 | +22.2 / 0 | +754.2 / 0 | +16.0 / 0 | 0 | 0 | proved |
-| `cyb_cpr_pilot` | whole | 2,891 | +877.0 / 0 | +15.7 / 0 | +1,194.8 / 0 | +10.6 / 0 | 0 | 0 | proved |
+| `cyb_cpr_pilot` | whole | 1,593 | +846.8 / 0 | +15.7 / 0 | +1,163.3 / 0 | +10.6 / 0 | 0 | 0 | proved |
 | `cyb_cpr_estimate` | whole (37,167 at synthesis) | 41,025 | +323.9 / 0 | +9.3 / 0 | +902.5 / 0 | +7.5 / 0 | 0 | 0 | proved |
 | `cyb_cpr_metric` | `NUM_SYMBOLS=8` (26,641 at synthesis) | 27,818 | +83.7 / 0 | +16.8 / 0 | +1,101.5 / 0 | +9.9 / 0 | 0 | 0 | proved |
 | `cyb_cpr_rotate` | `NUM_LANES=32` (30,257 at synthesis) | 33,602 | +428.9 / 0 | +18.4 / 0 | +1,064.6 / 0 | +9.7 / 0 | 0 | 0 | proved |
@@ -411,7 +411,7 @@ bench in the four-state simulator was removed from its counter loads.
 |---|---|---|---|
 | `cyb_cpr_ctrl` under `tb_cyb_cpr_ctrl` | 4,508 | 223,501 | pass |
 | `cyb_cpr_frame`, unit test replayed | 739 | 54,939 | pass |
-| `cyb_cpr_pilot`, unit test replayed | 2,710 | 23,726 | pass |
+| `cyb_cpr_pilot`, unit test replayed | 1,485 | 24,179 | pass |
 | `cyb_cpr_delay`, 112 lanes, unit test replayed | 99,292 | 4,889 | pass |
 | 7 x `cyb_cpr_metric` and `cyb_cpr_estimate`, unit test replayed | 410,862 | 20,012 | pass |
 | `cyb_cpr`, `cpr_top_jump_double` replayed | 1,279,422 | 355 | pass |
