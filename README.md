@@ -95,9 +95,10 @@ feature, data corruption or hang.
 The carrier recovery block has every unit built, wired into `cyb_cpr` and
 tested there, and meets its correction and latency targets, but it is not
 released. Every unit passes its layout, sign-off, equivalence and netlist
-checks, but the top synthesized whole misses the layout estimate by
-27.9 ps, the metric and the derotator miss 480 MHz with ideal clocks, and
-its share of CI is above its aim (see the known issues).
+checks, but synthesis of the whole top puts it 202 ps short of the clock
+by its own timing of the whole, the metric and the derotator miss 480 MHz
+with ideal clocks, and its share of CI is above its aim (see the known
+issues).
 
 `.ci/run` was run from a clean clone with an empty HOME on the 8-core
 development machine while layout and proof runs shared it. Every group
@@ -398,10 +399,10 @@ Synthesized netlists run from X in the four-state simulator
 (`make pnr-netlist`, `dv/netlist/README.rst`). The register block runs under
 its own testbench. The framer, the pilot detector, the delay line at 112
 lanes, and the seven metrics with the estimator replay the pins of their
-unit tests' RTL runs. The whole top is synthesized at full size, 1,279,422
-cells in under two minutes and 3.4 GB, and its netlist replays the pins
-of `cpr_top_jump_double` (355 cycles with two slips, three losses of lock
-and four acquisitions) in 12 s and 1.9 GB. Each replay left reset with every
+unit tests' RTL runs. The whole top is synthesized at full size, 1,274,559
+cells in 83 s and 3.0 GB, and its netlist replays the pins of
+`cpr_top_jump_double` (355 cycles with two slips, three losses of lock and
+four acquisitions) in 16 s and 1.9 GB. Each replay left reset with every
 control output known and agreed with the RTL at every compared bit, and so
 did a replay of `cpr_top_random_gaps` (3,246 cycles) made by hand. The
 register block's netlist passes its unit testbench, after a race of that
@@ -414,7 +415,7 @@ bench in the four-state simulator was removed from its counter loads.
 | `cyb_cpr_pilot`, unit test replayed | 1,485 | 24,179 | pass |
 | `cyb_cpr_delay`, 112 lanes, unit test replayed | 99,292 | 4,889 | pass |
 | 7 x `cyb_cpr_metric` and `cyb_cpr_estimate`, unit test replayed | 410,862 | 20,012 | pass |
-| `cyb_cpr`, `cpr_top_jump_double` replayed | 1,279,422 | 355 | pass |
+| `cyb_cpr`, `cpr_top_jump_double` replayed | 1,274,559 | 355 | pass |
 
 Verification in CI: the model's self-test (`cpr_model_test`), unit tests of
 the register block and its header (`cpr_ctrl_unit`, `cpr_ctrl_header`), of
@@ -470,10 +471,14 @@ Each line is a missed target, a failing test or a part not yet built.
   than one soft bank with one buffer, the soft stage and the top.
 - The full-size set stays outside CI, because its build alone takes 18
   minutes.
-- The carrier recovery top synthesized as one run misses the layout
-  estimate by 27.9 ps (-458.9 ps with ideal clocks), on a path from a
-  metric's symbol register to its group sum, so the synthesis check of
-  `pnr-netlist-cpr_top` fails. The metric synthesized alone meets it.
+- The carrier recovery top synthesized as one run meets the layout
+  estimate by 2.6 ps on its worst path (-430.6 ps with ideal clocks), from
+  a metric's symbol register to its group sum, so the synthesis check of
+  `pnr-netlist-cpr_top` passes. Synthesis also times the whole top again
+  with the estimate's wires and ideal clocks, and by that timing its own
+  summary of the run puts the clock 202 ps short. The check reads only the
+  paths of the estimate, so we do not count the top as meeting 480 MHz.
+  The metric synthesized alone meets it.
 - With ideal clocks the carrier recovery metric is 187.8 ps and the
   derotator 124.1 ps short of 480 MHz (`make synth-<unit>`). The layout
   estimate meets the clock in both, and their layouts at reduced size meet
