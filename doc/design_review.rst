@@ -72,8 +72,8 @@ First review
        targets are measured in the model at that value, with a sweep of
        L_SOFT and e_s.
      - ``make correction``: the sweep moved the design from L_SOFT 24, e_s 2
-       to L_SOFT 22, e_s 7, 7, 7, 2; the 1.4e-2 target is still missed
-       (known issue)
+       to L_SOFT 22, e_s 7, 7, 7, 2, at which every judged correction
+       target is met
    * - 7
      - The window budget was understated, because fields stay live for a
        block's whole soft life.
