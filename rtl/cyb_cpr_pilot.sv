@@ -4,9 +4,9 @@
 // step record of every pilot's interval. The second stage is the only loop:
 // votes against c_ref, the history of HISTORY pilots, the acquisition, slip
 // and loss decisions with the c_ref and lock update, and the slip anchor that
-// follows every pilot since the last clear. Off the loop, the following ticks
-// take each event's start from the anchor, apply the two lower limits and
-// issue the event.
+// follows every pilot since the last declaration. Off the loop, the following
+// ticks take each event's start from the anchor, apply the two lower limits
+// and issue the event.
 
 `include "cyb_assert.svh"
 
@@ -38,6 +38,13 @@ module cyb_cpr_pilot
   // which also stands for position 0 before the first pilot.
   localparam age_t AgeBeyond = age_t'(BACK_LIMIT + 1);
 
+  localparam slip_anchor_t AnchorEmpty = '{
+      state: ANCHOR_EMPTY,
+      mark: '{age: AgeBeyond, slot: '0},
+      down: '0,
+      up: '0
+  };
+
   // slips that an unwrap step can explain
   localparam quad_t SlipDown = 2'd1;
   localparam quad_t SlipUp = 2'd3;
@@ -59,6 +66,32 @@ module cyb_cpr_pilot
     anchor_next.mark.age = age_next(anchor.mark.age);
     anchor_next.down.age = age_next(anchor.down.age);
     anchor_next.up.age = age_next(anchor.up.age);
+  endfunction
+
+  // append one cycle's pilots, oldest first
+  function automatic slip_anchor_t anchor_append(
+      slip_anchor_t anchor, logic [PILOT_SLOTS-1:0] taken, logic [PILOT_SLOTS-1:0] agrees,
+      pilot_interval_t [PILOT_SLOTS-1:0] interval);
+    anchor_append = anchor;
+    for (int i = PILOT_SLOTS - 1; i >= 0; i--) begin
+      if (taken[i]) begin
+        if (agrees[i]) begin
+          anchor_append.state = ANCHOR_WAITING;
+          anchor_append.mark  = interval[i].pilot;
+          anchor_append.down  = '0;
+          anchor_append.up    = '0;
+        end else if (anchor_append.state == ANCHOR_EMPTY) begin
+          anchor_append.state = ANCHOR_FIRST;
+          anchor_append.mark  = interval[i].previous;
+          anchor_append.down  = interval[i].down;
+          anchor_append.up    = interval[i].up;
+        end else if (anchor_append.state == ANCHOR_WAITING) begin
+          anchor_append.state = ANCHOR_AFTER;
+          anchor_append.down  = interval[i].down;
+          anchor_append.up    = interval[i].up;
+        end
+      end
+    end
   endfunction
 
   // the pilot slot whose interval holds the first symbol of sub-block j
@@ -315,6 +348,32 @@ module cyb_cpr_pilot
     lock_d    = acq || (lock_q && !loss);
   end
 
+  // Reseed after a slip or acquisition. Each k gets its own anchor from this
+  // cycle's pilots with r taken against c_ref + k, and the one that reaches T
+  // is kept, so the late vote only drives a select.
+  logic         [PILOT_SLOTS-1:0] entry_taken;
+  slip_anchor_t [  QuadCount-1:0] seed_candidate;
+  slip_anchor_t                   seed;
+  slip_anchor_t                   decide_seed_q;
+
+  always_comb begin
+    logic [PILOT_SLOTS-1:0] agrees;
+    for (int i = 0; i < PILOT_SLOTS; i++) begin
+      entry_taken[i] = entry_votes_q && (i < int'(entry_count_q));
+    end
+
+    seed = AnchorEmpty;
+    for (int k = 0; k < QuadCount; k++) begin
+      for (int i = 0; i < PILOT_SLOTS; i++) begin
+        agrees[i] = (new_vote[i] == quad_t'(k));
+      end
+      seed_candidate[k] = anchor_append(AnchorEmpty, entry_taken, agrees, entry_interval_q);
+      if (reaches[k]) begin
+        seed = seed_candidate[k];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c_ref_q    <= '0;
@@ -357,6 +416,7 @@ module cyb_cpr_pilot
       decide_pilots_q        <= '0;
       decide_mismatches_q    <= '0;
       decide_limit_q         <= '0;
+      decide_seed_q          <= AnchorEmpty;
     end else begin
       decide_acq_q           <= acq;
       decide_slip_q          <= slip;
@@ -370,46 +430,47 @@ module cyb_cpr_pilot
       decide_pilots_q        <= entry_votes_q ? entry_count_q : '0;
       decide_mismatches_q    <= entry_votes_q ? mismatches : '0;
       decide_limit_q         <= entry_limit_q;
+      decide_seed_q          <= seed;
     end
   end
 
-  // Slip anchor over the pilots since the last clear. Its register holds the
-  // anchor as appended, so the locator reads it as it stood before the
-  // clear, and a declaration empties it one tick later, before the next
-  // cycle's pilots are taken in.
-  slip_anchor_t anchor_q;
-  slip_anchor_t anchor_d;
+  // Slip anchor over the pilots since the last declaration. Its register
+  // holds the anchor as appended, so the locator reads it as it stood before
+  // the declaration. One tick later the anchor starts again from the deciding
+  // cycle's seed, or empty after a loss, before the next cycle's pilots are
+  // taken in.
+  slip_anchor_t                   anchor_q;
+  slip_anchor_t                   anchor_base;
+  slip_anchor_t                   anchor_d;
+  logic         [PILOT_SLOTS-1:0] entry_agrees;
+  logic                           gap;
 
+  // A cycle with pilot positions that does not vote, seen while the anchor
+  // waits on a, moves the start of the next pilot's interval away from a.
+  // The anchor then settles on a with no step, as if that pilot had come.
   always_comb begin
-    anchor_d = anchor_next(anchor_q);
-    if (decide_acq_q || decide_slip_q || decide_loss_q) begin
-      anchor_d.state = ANCHOR_EMPTY;
+    if (decide_acq_q || decide_slip_q) begin
+      anchor_base = anchor_next(decide_seed_q);
+    end else if (decide_loss_q) begin
+      anchor_base = AnchorEmpty;
+    end else begin
+      anchor_base = anchor_next(anchor_q);
     end
 
-    for (int i = PILOT_SLOTS - 1; i >= 0; i--) begin
-      if (entry_votes_q && (i < int'(entry_count_q))) begin
-        if (new_vote[i] == '0) begin
-          anchor_d.state = ANCHOR_WAITING;
-          anchor_d.mark  = entry_interval_q[i].pilot;
-          anchor_d.down  = '0;
-          anchor_d.up    = '0;
-        end else if (anchor_d.state == ANCHOR_EMPTY) begin
-          anchor_d.state = ANCHOR_FIRST;
-          anchor_d.mark  = entry_interval_q[i].previous;
-          anchor_d.down  = entry_interval_q[i].down;
-          anchor_d.up    = entry_interval_q[i].up;
-        end else if (anchor_d.state == ANCHOR_WAITING) begin
-          anchor_d.state = ANCHOR_AFTER;
-          anchor_d.down  = entry_interval_q[i].down;
-          anchor_d.up    = entry_interval_q[i].up;
-        end
-      end
+    gap = !entry_votes_q && (entry_count_q != '0) && (anchor_base.state == ANCHOR_WAITING);
+    if (gap) begin
+      anchor_base.state = ANCHOR_AFTER;
     end
+
+    for (int i = 0; i < PILOT_SLOTS; i++) begin
+      entry_agrees[i] = (new_vote[i] == '0);
+    end
+    anchor_d = anchor_append(anchor_base, entry_taken, entry_agrees, entry_interval_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      anchor_q <= '{state: ANCHOR_EMPTY, mark: '{age: AgeBeyond, slot: '0}, down: '0, up: '0};
+      anchor_q <= AnchorEmpty;
     end else begin
       anchor_q <= anchor_d;
     end
@@ -485,6 +546,11 @@ module cyb_cpr_pilot
   `CYB_COVER(CoverCorrectionOn, decide_restart_q, clk_i, rst_ni)
   `CYB_COVER(CoverRestartWithEvent, decide_restart_q && decide_issue_q, clk_i, rst_ni)
   `CYB_COVER(CoverFullHistory, &history_q, clk_i, rst_ni)
+  `CYB_COVER(
+      CoverReseedAgrees,
+      (decide_acq_q || decide_slip_q) && ((decide_seed_q.state == ANCHOR_WAITING) || (decide_seed_q.state == ANCHOR_AFTER)),
+      clk_i, rst_ni)
+  `CYB_COVER(CoverGapAfterAgreement, gap, clk_i, rst_ni)
 
   // event start from the anchor
   step_mark_t step;
@@ -642,6 +708,9 @@ module cyb_cpr_pilot
   `CYB_ASSERT(EventsInOrder, limit_issue_q[1] && previous_valid |-> !position_before(
                              final_age, final_lane, previous_age, previous_lane), clk_i, rst_ni)
   `CYB_ASSERT(StartFromAnchor, decide_issue_q |-> (anchor_q.state != ANCHOR_EMPTY), clk_i, rst_ni)
+  `CYB_ASSERT(SeedHoldsPilots,
+              decide_acq_q || decide_slip_q |-> (decide_seed_q.state != ANCHOR_EMPTY), clk_i,
+              rst_ni)
 
   `CYB_COVER(CoverStepStart, decide_issue_q && !decide_first_q && step.valid, clk_i, rst_ni)
   `CYB_COVER(CoverNoAgreement, decide_issue_q && (anchor_q.state == ANCHOR_FIRST), clk_i, rst_ni)

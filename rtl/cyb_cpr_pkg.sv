@@ -228,9 +228,10 @@ package cyb_cpr_pkg;
     step_mark_t  up;
   } pilot_interval_t;
 
-  // Slip start kept over every pilot since the history was last cleared.
-  // Waiting means the newest pilot agreed. Otherwise the steps are those of
-  // the pilot after the agreeing one, or of the first pilot when none agreed.
+  // Slip start kept over the pilots since the last declaration. Waiting means
+  // the newest pilot agreed. Otherwise the steps are those of the pilot after
+  // the agreeing one, none when a cycle that did not vote came between them,
+  // or those of the first pilot when none agreed.
   typedef enum logic [1:0] {
     ANCHOR_EMPTY   = 2'd0,
     ANCHOR_WAITING = 2'd1,
