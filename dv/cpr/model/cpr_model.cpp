@@ -161,8 +161,8 @@ struct PolState {
   Pilot history[kHistory];
   int history_len = 0;
 
-  // slip start among every pilot appended since the last clear, which can
-  // be more than the history keeps
+  // slip start among the pilots since the last declaration, which can be
+  // more than the history keeps
   bool agree_found = false;
   Pilot agree;
   bool follow_found = false;
@@ -203,6 +203,18 @@ struct Report {
   bool det_valid = false;
   Decision decision[kPols];
 };
+
+// a is the newest pilot with r = 0, and the follower the pilot after it
+void search(PolState& state, const Pilot& pilot) {
+  if (pilot.r == 0) {
+    state.agree_found = true;
+    state.agree = pilot;
+    state.follow_found = false;
+  } else if (!state.follow_found) {
+    state.follow_found = true;
+    state.follow = pilot;
+  }
+}
 
 }  // namespace
 
@@ -457,15 +469,7 @@ void Model::State::detect(int p, uint64_t n, CycleRec& rec, const bool* down, co
       state.history[state.history_len++] = fresh[i];
       decision.pilots++;
       if (fresh[i].r != 0) decision.mismatches++;
-
-      if (fresh[i].r == 0) {
-        state.agree_found = true;
-        state.agree = fresh[i];
-        state.follow_found = false;
-      } else if (!state.follow_found) {
-        state.follow_found = true;
-        state.follow = fresh[i];
-      }
+      search(state, fresh[i]);
     }
 
     // votes over the newest V
@@ -494,13 +498,15 @@ void Model::State::detect(int p, uint64_t n, CycleRec& rec, const bool* down, co
       if (declared < 0 && votes[1] + votes[2] + votes[3] >= threshold) decision.loss = true;
     }
 
-    // start position from the pilots since the last clear
+    // start position from the pilots searched so far
     if (declared >= 0 && !first_acq) {
       const int64_t step =
           declared == 1 ? state.follow.down : (declared == 3 ? state.follow.up : -1);
-      if (state.agree_found && state.follow_found)
-        start = step >= 0 ? step : state.agree.pos + 1;
-      else if (state.agree_found)
+      if (state.agree_found && state.follow_found) {
+        // A non-voting cycle between the two can hold a later step.
+        const bool adjacent = state.follow.start == state.agree.pos + 1;
+        start = adjacent && step >= 0 ? step : state.agree.pos + 1;
+      } else if (state.agree_found)
         start = state.agree.pos + 1;
       else
         start = step >= 0 ? step : state.follow.start;
@@ -519,6 +525,15 @@ void Model::State::detect(int p, uint64_t n, CycleRec& rec, const bool* down, co
       state.history_len = 0;
       state.agree_found = false;
       state.follow_found = false;
+    }
+
+    // reseed the search from this cycle's pilots against the new c_ref
+    if (declared >= 0) {
+      for (int i = 0; i < fresh_count; ++i) {
+        Pilot pilot = fresh[i];
+        pilot.r = (pilot.r - declared) & 3;
+        search(state, pilot);
+      }
     }
   }
 

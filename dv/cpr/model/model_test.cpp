@@ -1025,9 +1025,10 @@ void test_isolated_errors() {
 
 // F = 2. Acquisition on cycle 1 clears the history, framing is in doubt from
 // the missing frame start of cycle 2 to the frame start of cycle 6, and the
-// channel turns a quarter at 478. The slip on cycle 7 has no agreeing pilot,
-// and its oldest pilot (672) has the interval from 617, after the last
-// pilot position in doubt.
+// channel turns a quarter at 478. The search restarts from the acquisition's
+// own pilots, so the pilot at 168 is a for the slip on cycle 7. The next one
+// searched (672) has the interval from 617, which does not begin right after
+// a because of the pilot positions in doubt, so the start is 169.
 void test_doubt_intervals() {
   Stream stream = make_stream(60, 2, 56, 0x7FFF, 0x5A5A,
                               [](int64_t pos) { return pos < 478 ? 0.0 : M_PI / 2; });
@@ -1041,8 +1042,8 @@ void test_doubt_intervals() {
   const std::string name = "intervals in doubt: ";
   check_outputs(
       bench, stream, 26, [](int64_t) { return 8; }, [](int64_t) { return 0; },
-      [](int64_t pos) { return pos >= 617 ? 1 : 0; }, name);
-  check_slips(bench, 26, {0, 5}, name);
+      [](int64_t pos) { return pos >= 169 ? 1 : 0; }, name);
+  check_slips(bench, 26, {0, 1}, name);
   check_eq(bench.read(kCntMissing), 2u, name + "CNT_MISSING");
   check_eq(bench.read(kCntSlipX), 1u, name + "CNT_SLIP_X");
 }
@@ -1322,6 +1323,111 @@ void test_relock_without_agreement() {
   check_eq(bench.read(kStatus), 0xEu, name + "STATUS framed and locked again");
 }
 
+// P = 28, V = 8, T = 5, F = 64 and K = 0, noiseless. The channel turns by
+// +pi/2 at lane 10 of cycle 20, and the slip on cycle 21 starts at lane 1
+// of cycle 20. It turns again at lane 40 of cycle 21, so pilots 0 and 28 of
+// that cycle agree with the new c_ref and pilots 56 and 84 vote 1. The
+// second slip, on cycle 23, starts after the pilot at lane 28 (lane 29 of
+// cycle 21) and leaves 11 symbols wrong, where starting after the newest
+// agreeing pilot since the clear would leave 43.
+void test_second_jump_after_slip() {
+  const int64_t first = kLanes * 20 + 10;
+  const int64_t second = kLanes * 21 + 40;
+  const int64_t first_start = kLanes * 20 + 1;
+  const int64_t second_start = kLanes * 21 + 29;
+  auto phase = [&](int64_t pos) {
+    return test_phase(0) + (pos >= first ? M_PI / 2 : 0) + (pos >= second ? M_PI / 2 : 0);
+  };
+  Stream stream = make_stream(80, 64, 28, 0x7FFF, 0x5A5A, phase);
+  const std::string name = "second jump after a slip: ";
+  bool estimates = true;
+  for (int s = 0; s < 80 * kNumSub; ++s)
+    estimates &= argmin_of(&stream.rx[s / kNumSub][0][kSub * (s % kNumSub)]) == 0;
+  check(estimates, name + "stream's own estimates");
+
+  Bench bench;
+  bench.reset();
+  configure(bench, 0x5800, 64);
+  bench.feed(stream, 0, 80);
+  bench.idle(4);
+  auto none = [](int64_t) { return 0; };
+  check_outputs(
+      bench, stream, 40, none, none,
+      [&](int64_t pos) { return pos >= second_start ? 2 : (pos >= first_start ? 1 : 0); }, name);
+  check_slips(bench, 40, {0, 20, 21}, name);
+  check_eq(quarter_errors(bench, stream, 0, 40), 9 + 11, name + "symbols of X a quarter turn off");
+  check_eq(bench.read(kCntSlipX), 2u, name + "CNT_SLIP_X");
+  check_eq(bench.read(kCntAcqX), 1u, name + "CNT_ACQ_X");
+  check_eq(bench.read(kCntLossX), 0u, name + "CNT_LOSS_X");
+}
+
+// The same at the first acquisition. The first frame start is at cycle 30
+// and the channel turns by +pi/2 at lane 40 of cycle 31. Cycle 31 decides
+// an acquisition of 0 with six agreeing pilots, and the slip on cycle 33
+// starts at lane 29 of cycle 31 (lane 85 before the search was reseeded).
+void test_second_jump_after_acquisition() {
+  const int64_t jump = kLanes * 31 + 40;
+  const int64_t start = kLanes * 31 + 29;
+  auto phase = [&](int64_t pos) { return test_phase(0) + (pos >= jump ? M_PI / 2 : 0); };
+  Stream stream = make_stream(90, 64, 28, 0x7FFF, 0x5A5A, phase, 30);
+  const std::string name = "jump after the first acquisition: ";
+  Bench bench;
+  bench.reset();
+  configure(bench, 0x5800, 64);
+  bench.feed(stream, 0, 32 + kDetTicks);
+  check(bench.model.probe().locked[0], name + "locked on cycle 31");
+  check_eq(bench.model.probe().c_ref[0], 0, name + "acquisition of 0");
+  bench.feed(stream, 32 + kDetTicks, 90);
+  bench.idle(4);
+  auto none = [](int64_t) { return 0; };
+  check_outputs(
+      bench, stream, 50, none, none, [&](int64_t pos) { return pos >= start ? 1 : 0; }, name);
+  check_slips(bench, 50, {15, 31}, name);
+  check_eq(quarter_errors(bench, stream, 0, 50), 11, name + "symbols of X a quarter turn off");
+  check_eq(bench.read(kCntAcqX), 1u, name + "CNT_ACQ_X");
+  check_eq(bench.read(kCntSlipX), 1u, name + "CNT_SLIP_X");
+}
+
+// P = 112, V = 4, T = 3, F = 7 and K = 0. The pilot at lane 0 of cycle 20 is
+// a, and the frame start of cycle 21 is missing, so framing is in doubt on
+// cycles 21 to 27. The channel turns by +pi/2 at lane 32 of cycle 22, and at
+// lane 48 of cycle 27 a drift of -pi/32 gives the unwrapper a down-step. The
+// slip on cycle 30 would take that step from the interval of the pilot of
+// cycle 28, but the interval begins at lane 1 of cycle 27, so the start is
+// the symbol after a.
+void test_step_after_gap() {
+  const int64_t jump = kLanes * 22 + 32;
+  const int64_t drift = kLanes * 27 + 48;
+  const int64_t start = kLanes * 20 + 1;
+  auto phase = [&](int64_t pos) {
+    return test_phase(pos >= drift ? 15 : 0) + (pos >= jump ? M_PI / 2 : 0) -
+           (pos >= drift ? M_PI / 2 : 0);
+  };
+  Stream stream = make_stream(80, 7, 112, 0x7FFF, 0x5A5A, phase);
+  std::vector<bool> starts = stream.frame_start;
+  starts[21] = false;
+  const std::string name = "step after a framing gap: ";
+  bool estimates = true;
+  for (int s = 0; s < 80 * kNumSub; ++s)
+    estimates &= argmin_of(&stream.rx[s / kNumSub][0][kSub * (s % kNumSub)]) ==
+                 (static_cast<int64_t>(s) * kSub >= drift ? 15 : 0);
+  check(estimates, name + "stream's own estimates");
+
+  Bench bench;
+  bench.reset();
+  configure(bench, 0x3420, 7);
+  bench.feed(stream, 0, 80, &starts);
+  bench.idle(4);
+  check_outputs(
+      bench, stream, 40, [&](int64_t pos) { return pos >= drift ? 15 : 0; },
+      [&](int64_t pos) { return pos >= drift ? 3 : 0; },
+      [&](int64_t pos) { return pos >= start ? 1 : 0; }, name);
+  check_slips(bench, 40, {0, 20}, name);
+  check_eq(bench.read(kCntSlipX), 1u, name + "CNT_SLIP_X");
+  check_eq(bench.read(kCntMissing), 1u, name + "CNT_MISSING");
+  check_eq(bench.read(kCntLossX), 0u, name + "CNT_LOSS_X");
+}
+
 // C3: random input at V = T = 1, P = 28, so that events come nearly every
 // cycle. The model aborts if an event falls before the previous one, if an
 // output cycle holds more than one restart or more than two other events, or
@@ -1492,6 +1598,9 @@ int main() {
   run_old_agree_case(8);
   test_old_agree_step();
   test_relock_without_agreement();
+  test_second_jump_after_slip();
+  test_second_jump_after_acquisition();
+  test_step_after_gap();
   test_event_storm(false);
   test_event_storm(true);
   test_random_traffic();

@@ -75,6 +75,7 @@ struct HistoryPilot {
   long down = -1;  // last step of each kind in the pilot's interval
   long up = -1;
   long start = 0;  // first symbol of the interval
+  std::string seeded_by;  // the declaration whose cycle held the pilot, if any
 };
 
 struct Decision {
@@ -98,6 +99,7 @@ struct Decision {
   bool limited_event = false;
   bool corr_on = false;
   bool beyond_history = false;  // the start came from a pilot the history no longer holds
+  std::string a_seeded_by;      // a came from the cycle of this earlier declaration
   std::string history;
 };
 
@@ -109,7 +111,7 @@ class Detector {
     c_ref_ = 0;
     locked_ = false;
     history_.clear();
-    since_clear_.clear();
+    searched_.clear();
     interval_start_ = 0;
     last_down_ = -1;
     last_up_ = -1;
@@ -167,7 +169,7 @@ class Detector {
       for (const HistoryPilot& p : fresh) {
         d.mismatches += p.r != 0;
         history_.push_back(p);
-        since_clear_.push_back(p);
+        searched_.push_back(p);
       }
       while (int(history_.size()) > kHistory) history_.pop_front();
       d.history = describe();
@@ -196,7 +198,7 @@ class Detector {
           d.rule = "first";
           start = floor_back;
         } else {
-          start = position(d.k, d.rule, d.beyond_history);
+          start = position(d.k, d.rule, d.beyond_history, d.a_seeded_by);
         }
         if (start < floor_back) {
           d.limited_back = true;
@@ -210,12 +212,20 @@ class Detector {
         locked_ = true;
         acquired_ = acquired_ || d.acq;
         history_.clear();
-        since_clear_.clear();
+
+        // The search restarts from this cycle's pilots, taken again against
+        // the new c_ref.
+        searched_.clear();
+        for (HistoryPilot p : fresh) {
+          p.r = (p.r - d.k) & 3;
+          p.seeded_by = d.slip ? "a slip" : "an acquisition";
+          searched_.push_back(p);
+        }
         declared_with_event = in.settings.corr_en;
       } else if (d.loss) {
         locked_ = false;
         history_.clear();
-        since_clear_.clear();
+        searched_.clear();
       }
     }
 
@@ -235,43 +245,48 @@ class Detector {
   bool locked() const { return locked_; }
 
  private:
-  // Start of a slip of k, or of a relock, searched among every pilot since
-  // the last clear. The agreeing pilot can be older than the history keeps.
-  long position(int k, std::string& rule, bool& beyond_history) const {
+  // Start of a slip of k, or of a relock, searched among the pilots since
+  // the last declaration. The agreeing pilot can be older than the history
+  // keeps, or come from the cycle of the declaration before.
+  long position(int k, std::string& rule, bool& beyond_history, std::string& a_seeded_by) const {
     auto right_step = [k](const HistoryPilot& p) -> long {
       if (k == 1) return p.down;
       if (k == 3) return p.up;
       return -1;
     };
-    const int count = int(since_clear_.size());
+    const int count = int(searched_.size());
     int a = -1;
     for (int h = 0; h < count; h++)
-      if (since_clear_[h].r == 0) a = h;
-    beyond_history = count > kHistory && (a < 0 || a < count - kHistory);
+      if (searched_[h].r == 0) a = h;
+    const HistoryPilot& used = searched_[std::max(a, 0)];
+    beyond_history = used.seeded_by.empty() && std::max(a, 0) < count - int(history_.size());
+    if (a >= 0) a_seeded_by = searched_[a].seeded_by;
     if (a >= 0 && a + 1 < count) {
-      long s = right_step(since_clear_[a + 1]);
-      if (s >= 0) {
+      const HistoryPilot& next = searched_[a + 1];
+      bool gap = next.start != searched_[a].pos + 1;
+      long s = right_step(next);
+      if (!gap && s >= 0) {
         rule = "after-a-step";
         return s;
       }
-      rule = "after-a";
-      return since_clear_[a].pos + 1;
+      rule = gap ? (s >= 0 ? "after-a-gap-step" : "after-a-gap") : "after-a";
+      return searched_[a].pos + 1;
     }
     if (a >= 0) {
       rule = "a-newest";
-      return since_clear_[a].pos + 1;
+      return searched_[a].pos + 1;
     }
-    long s = right_step(since_clear_.front());
+    long s = right_step(searched_.front());
     if (s >= 0) {
       rule = "first-step";
       return s;
     }
     rule = "first-start";
-    return since_clear_.front().start;
+    return searched_.front().start;
   }
 
   std::string describe() const {
-    std::string text = " " + std::to_string(since_clear_.size()) + " since the clear,";
+    std::string text = " " + std::to_string(searched_.size()) + " searched,";
     char buffer[96];
     for (const HistoryPilot& p : history_) {
       std::snprintf(buffer, sizeof buffer, " [pos %ld r %d start %ld down %ld up %ld]", p.pos, p.r,
@@ -284,7 +299,7 @@ class Detector {
   int c_ref_;
   bool locked_;
   std::deque<HistoryPilot> history_;
-  std::vector<HistoryPilot> since_clear_;
+  std::vector<HistoryPilot> searched_;
   long interval_start_;
   long last_down_;
   long last_up_;
@@ -527,6 +542,75 @@ std::vector<Run> directed_runs(Rng& rng) {
     b.channel = 1;
     b.run(6);
     add(std::string("relock after 16 disagreeing pilots") + (with_step ? ", step" : ""), b);
+  }
+
+  // A second quarter turn soon after a slip, and soon after the first
+  // acquisition. The deciding cycle ends with `keep` pilots of the first
+  // turn and then pilots of the second, so after the declaration the first
+  // ones agree with the new c_ref and the next slip starts after them. The
+  // first turn must reach T within the newest 8, so keep >= T - 4.
+  for (int t = 5; t <= 7; t++) {
+    for (int keep = t - 4; keep <= 3; keep++) {
+      Builder b(rng);
+      b.active = make_settings(0, 8, t, 64, true);
+      b.frames_from(1);
+      b.run(6);
+      std::vector<int> offsets((4 - (t + 4 - keep) % 4) % 4, 0);
+      offsets.insert(offsets.end(), t, 1);
+      offsets.insert(offsets.end(), 4 - keep, 2);
+      for (size_t i = 0; i < offsets.size(); i += 4)
+        b.with({offsets[i], offsets[i + 1], offsets[i + 2], offsets[i + 3]});
+      b.channel = 2;
+      b.run(8);
+      add("second jump after a slip, T " + std::to_string(t) + ", " + std::to_string(keep) +
+              " agreeing",
+          b);
+    }
+  }
+  for (int t = 5; t <= 7; t++) {
+    Builder b(rng);
+    b.active = make_settings(0, 8, t, 64, true);
+    b.frames_from(3);
+    b.run(4);
+    std::array<int, kPilotSlots> last{};
+    for (int slot = t - 4; slot < kPilotSlots; slot++) last[slot] = 1;
+    b.with(last);
+    b.channel = 1;
+    b.run(8);
+    add("second jump after the first acquisition, T " + std::to_string(t), b);
+  }
+  for (int i = 0; i < 8; i++) {
+    Builder b(rng);
+    b.active = make_settings(b.pick(2), 4 + b.pick(5), 0, 64, true);
+    b.active.t = b.active.v / 2 + 1 + b.pick((b.active.v + 1) / 2);
+    b.frames_from(1);
+    b.run(8);
+    b.jump(1 + b.pick(3), b.pick(kNumSub), b.pick(2));
+    b.run(b.pick(3));
+    b.jump(1 + b.pick(3), b.pick(kNumSub), b.pick(2));
+    b.run(10);
+    add("two jumps close together " + std::to_string(i), b);
+  }
+
+  // Framing in doubt between a and the next voting pilot, with a jump and
+  // a step of the right kind inside the gap. The step lies in the interval
+  // of the pilot after a, but that interval does not begin right after a.
+  for (int variant = 0; variant < 3; variant++) {
+    Builder b(rng);
+    b.active = make_settings(2, 4, 3, 7, true);
+    b.frames_from(1);
+    b.run(22);
+    b.skip_frame_start();
+    b.run(1);
+    b.jump(variant == 2 ? 3 : 1, 2, false);
+    b.run(4);
+    int step = variant == 1 ? 0 : 1 << 3;
+    if (variant == 2) b.with({3, 3, 3, 3}, 0, step);
+    else b.with({1, 1, 1, 1}, step);
+    b.run(8);
+    add(std::string("step after a framing gap") +
+            (variant == 1 ? ", no step" : (variant == 2 ? ", up-step" : "")),
+        b);
   }
 
   // A long doubt between the agreeing pilot and the slip takes the start
@@ -994,6 +1078,7 @@ class Checker {
     if (d.loss) cover["loss of lock"]++;
     if (!d.rule.empty()) cover["rule " + d.rule]++;
     if (!d.rule.empty() && d.beyond_history) cover["rule " + d.rule + " beyond the history"]++;
+    if (!d.a_seeded_by.empty()) cover["a from the cycle of " + d.a_seeded_by]++;
     if (d.first && e.cycle < kBackLimit) cover["first acquisition before cycle 16"]++;
     if (d.first && e.cycle > kBackLimit) cover["first acquisition after cycle 16"]++;
     if (d.limited_back) cover["start limited by n - 16"]++;
@@ -1058,7 +1143,9 @@ int main(int argc, char** argv) {
       "acquisition of 0", "acquisition of 1", "acquisition of 2", "acquisition of 3",
       "slip of 1", "slip of 2", "slip of 3", "loss of lock", "relock",
             "rule after-a-step", "rule after-a", "rule a-newest", "rule first-step",
-      "rule first-start", "rule after-a-step beyond the history",
+      "rule first-start", "rule after-a-gap", "rule after-a-gap-step",
+      "a from the cycle of a slip", "a from the cycle of an acquisition",
+      "rule after-a-step beyond the history",
       "rule after-a beyond the history", "rule first-start beyond the history",
       "rule first-step beyond the history", "first acquisition before cycle 16",
       "first acquisition after cycle 16", "start limited by n - 16",
