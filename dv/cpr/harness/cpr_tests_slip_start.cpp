@@ -5,6 +5,9 @@
 #include <cmath>
 #include <functional>
 #include <map>
+#include <set>
+#include <string>
+#include <vector>
 
 #include "cpr_tests.h"
 
@@ -188,6 +191,140 @@ void slip_start_case(const TestRun& run, int threshold) {
           "not locked at the end of the stream");
 }
 
+
+// A directed run with +pi/2 jumps of X on a clean channel. The applied turns
+// of X must change exactly at the listed positions, out_slip_o must be high
+// in exactly the listed output cycles, and the counters and the number of
+// data symbols left with a wrong correction must match.
+struct SlipSequence {
+  Settings settings;
+  ChannelConfig channel;
+  std::vector<uint64_t> jumps;  // X, +pi/2 each
+  std::vector<std::pair<uint64_t, int>> corrections;  // X turns from each position on
+  std::array<std::set<uint64_t>, kPols> event_cycles;
+  uint64_t slips = 0;
+  uint64_t wrong = 0;  // data symbols of X
+  uint64_t missing = 0;
+  uint64_t length = 0;
+  std::function<void(Bench&)> prepare;
+  std::function<void(Bench&)> finish;
+};
+
+std::string position_text(uint64_t position) {
+  return std::to_string(position / kLanes) + ":" + std::to_string(position % kLanes);
+}
+
+void run_slip_sequence(const TestRun& run, const SlipSequence& plan) {
+  BenchOptions options;
+  options.channel = plan.channel;
+  auto bench = make_bench(run, options);
+  commit_now(*bench, plan.settings);
+  for (uint64_t position : plan.jumps) bench->channel().jump(position, kPi / 2, 1);
+  if (plan.prepare) plan.prepare(*bench);
+
+  const std::vector<uint64_t> jumps = plan.jumps;
+  AppliedTurns applied(*bench, [jumps](uint64_t position, int pol) {
+    if (pol != 0) return 0;
+    int count = 0;
+    for (uint64_t jump : jumps) count += position >= jump;
+    return (-count) & 3;
+  });
+
+  bench->hold_input(false);
+  bench->run_ticks(plan.length);
+  settle(*bench);
+  report_stream(*bench);
+
+  // where the applied turns of each polarization change
+  std::array<std::vector<std::pair<uint64_t, int>>, kPols> changes;
+  std::array<int, kPols> last{{0, 0}};
+  for (const auto& [cycle, turns] : applied.lanes()) {
+    for (int pol = 0; pol < kPols; pol++) {
+      for (int lane = 0; lane < kLanes; lane++) {
+        const int value = turns[size_t(pol)][size_t(lane)];
+        if (value == last[size_t(pol)]) continue;
+        changes[size_t(pol)].emplace_back(cycle * kLanes + uint64_t(lane), value);
+        last[size_t(pol)] = value;
+      }
+    }
+  }
+  std::array<std::set<uint64_t>, kPols> slip_cycles;
+  uint64_t wrong_x = 0;
+  uint64_t wrong_y = 0;
+  for (const OutCycle& out : bench->outputs()) {
+    for (int pol = 0; pol < kPols; pol++) {
+      if (out.slip[size_t(pol)]) slip_cycles[size_t(pol)].insert(uint64_t(out.channel_index));
+    }
+    wrong_x += uint64_t(out.turned_count(0));
+    wrong_y += uint64_t(out.turned_count(1));
+  }
+
+  std::string seen;
+  for (const auto& [position, value] : changes[0]) {
+    seen += " " + position_text(position) + "=" + std::to_string(value);
+  }
+  note("X correction changes (cycle:lane=turns):%s", seen.empty() ? " none" : seen.c_str());
+  for (int pol = 0; pol < kPols; pol++) {
+    std::string cycles;
+    for (uint64_t cycle : slip_cycles[size_t(pol)]) cycles += " " + std::to_string(cycle);
+    note("out_slip_o[%d] in the outputs of input cycles:%s", pol,
+         cycles.empty() ? " none" : cycles.c_str());
+  }
+  note("data symbols with a wrong correction: X %llu, Y %llu",
+       static_cast<unsigned long long>(wrong_x), static_cast<unsigned long long>(wrong_y));
+  const uint64_t slips_x = bench->read_counter(kCntSlipX);
+  const uint64_t slips_y = bench->read_counter(kCntSlipY);
+  const uint64_t acq_x = bench->read_counter(kCntAcqX);
+  const uint64_t acq_y = bench->read_counter(kCntAcqY);
+  const uint64_t loss_x = bench->read_counter(kCntLossX);
+  const uint64_t loss_y = bench->read_counter(kCntLossY);
+  const uint64_t missing = bench->read_counter(kCntMissing);
+  const uint64_t unexpected = bench->read_counter(kCntUnexpected);
+  note("CNT_SLIP_X %llu, CNT_ACQ_X %llu, CNT_LOSS_X %llu, CNT_SLIP_Y %llu, CNT_ACQ_Y %llu, "
+       "CNT_LOSS_Y %llu, CNT_MISSING %llu, CNT_UNEXPECTED %llu",
+       static_cast<unsigned long long>(slips_x), static_cast<unsigned long long>(acq_x),
+       static_cast<unsigned long long>(loss_x), static_cast<unsigned long long>(slips_y),
+       static_cast<unsigned long long>(acq_y), static_cast<unsigned long long>(loss_y),
+       static_cast<unsigned long long>(missing), static_cast<unsigned long long>(unexpected));
+  if (plan.finish) plan.finish(*bench);
+
+  // against what was sent
+  for (size_t i = 0; i < plan.corrections.size(); i++) {
+    const auto& [position, value] = plan.corrections[i];
+    require(i < changes[0].size() && changes[0][i].first == position &&
+                changes[0][i].second == value,
+            "correction " + std::to_string(i + 1) + " of X should give " + std::to_string(value) +
+                " quarter turns from " + position_text(position) + ", seen:" + seen);
+  }
+  require(changes[0].size() == plan.corrections.size(),
+          "X correction changes more often than expected, seen:" + seen);
+  require(changes[1].empty() && wrong_y == 0, "polarization Y was turned by the exit");
+  for (int pol = 0; pol < kPols; pol++) {
+    require(slip_cycles[size_t(pol)] == plan.event_cycles[size_t(pol)],
+            "out_slip_o[" + std::to_string(pol) + "] is not high in exactly the output cycles "
+            "of the expected events");
+  }
+  require(wrong_x == plan.wrong, std::to_string(wrong_x) + " data symbols of X have a wrong "
+                                     "correction, the slip position rule gives " +
+                                     std::to_string(plan.wrong));
+  require(slips_x == plan.slips && acq_x == 1 && loss_x == 0,
+          "X should count " + std::to_string(plan.slips) +
+              " slips, one acquisition and no loss of lock");
+  require(slips_y == 0 && acq_y == 1 && loss_y == 0,
+          "Y should count one acquisition and nothing else");
+  require(missing == plan.missing && unexpected == 0, "unexpected framing counts");
+  require(bench->outputs().back().lock[0] && bench->outputs().back().lock[1],
+          "not locked at the end of the stream");
+}
+
+ChannelConfig clean_channel(int frames_after) {
+  ChannelConfig channel = steady_channel();
+  channel.es_n0_db = -1.0;
+  channel.phase = 0.2;
+  channel.frames_after = frames_after;
+  return channel;
+}
+
 }  // namespace
 
 void test_slip_start_t7(const TestRun& run) { slip_start_case(run, 7); }
@@ -328,6 +465,131 @@ void test_jump_random_p28(const TestRun& run) {
        kPilotPeriod, static_cast<unsigned long long>(worst));
   check_jumps(*bench, jumps, 0);
   require(missed == 0, first_missed);
+}
+
+// P = 28, V = 8, T = 5, F = 64 and frame starts from tick 0. X turns by +pi/2
+// at 100:10, so the slip declared on cycle 101 starts at 100:1 after the
+// pilot at 100:0. A second +pi/2 at 101:40 is declared on cycle 103. The
+// search starts again from the pilots of cycle 101, so the pilot at 101:28
+// agrees with the new reference and the correction starts at 101:29,
+// leaving 9 + 11 data symbols wrong.
+void test_slip_second_jump(const TestRun& run) {
+  const uint64_t m = 100;
+  SlipSequence plan;
+  plan.settings.k = 2;
+  plan.settings.p = kPilotPeriod;
+  plan.settings.v = 8;
+  plan.settings.t = 5;
+  plan.settings.f = 64;
+  plan.channel = clean_channel(0);
+  plan.jumps = {m * kLanes + 10, (m + 1) * kLanes + 40};
+  plan.corrections = {{m * kLanes + 1, 1}, {(m + 1) * kLanes + 29, 2}};
+  plan.event_cycles[0] = {0, m, m + 1};
+  plan.event_cycles[1] = {0};
+  plan.slips = 2;
+  plan.wrong = 9 + 11;
+  plan.length = m + 40;
+  run_slip_sequence(run, plan);
+}
+
+// The first frame start is at cycle 30, with P = 28, V = 8 and T = 5, and X
+// turns by +pi/2 at 31:40. Cycle 31 acquires 0 (at 15:0, the oldest symbol
+// in the delay line) and cycle 33 declares the slip, which must start at
+// 31:29 after the agreeing pilot at 31:28 of the acquiring cycle.
+void test_slip_after_acquisition(const TestRun& run) {
+  const uint64_t f = 30;
+  SlipSequence plan;
+  plan.settings.k = 2;
+  plan.settings.p = kPilotPeriod;
+  plan.settings.v = 8;
+  plan.settings.t = 5;
+  plan.settings.f = 64;
+  plan.channel = clean_channel(int(f));
+  plan.jumps = {(f + 1) * kLanes + 40};
+  plan.corrections = {{(f + 1) * kLanes + 29, 1}};
+  plan.event_cycles[0] = {f + 1 - kBackLimit, f + 1};
+  plan.event_cycles[1] = {f + 1 - kBackLimit};
+  plan.slips = 1;
+  plan.wrong = 11;
+  plan.length = f + 40;
+  run_slip_sequence(run, plan);
+}
+
+// P = 112, V = 4, T = 3 and F = 7 from cycle 3, so pilot a is at n:0 with
+// n = 51. The frame start of cycle 52 is missing, so cycles 52 to 58 do
+// not vote and 59 confirms framing again. X turns by +pi/2 at 53:32, and
+// a short phase ramp on both polarizations makes the unwrapper step down at
+// 58:48, in the interval of 59:0, the pilot appended after a. That interval
+// does not begin right after a, so the slip declared on cycle 61 must start
+// at 51:1 and not at the step.
+void test_slip_gap(const TestRun& run) {
+  const uint64_t n = 51;
+  const uint64_t step_at = (n + 7) * kLanes + 48;
+  const double ramp_rate = -0.002;  // radians per symbol
+  const int ramp_symbols = 125;
+  const int ramp_lead = 67;
+
+  SlipSequence plan;
+  plan.settings.k = 2;
+  plan.settings.p = 112;
+  plan.settings.v = 4;
+  plan.settings.t = 3;
+  plan.settings.f = 7;
+  plan.channel = clean_channel(3);
+  plan.channel.phase = -0.70;
+  plan.jumps = {(n + 2) * kLanes + 32};
+  plan.corrections = {{n * kLanes + 1, 1}};
+  plan.event_cycles[0] = {0, n};
+  plan.event_cycles[1] = {0};
+  plan.slips = 1;
+  plan.wrong = 111 + 111 + 31;
+  plan.missing = 1;
+  plan.length = n + 40;
+
+  // estimates of X per sub-block, from the model
+  auto estimates = std::make_shared<std::map<uint64_t, std::array<int, 7>>>();
+  plan.prepare = [=](Bench& bench) {
+    bench.channel().at_cycle(n + 1, [](Channel& channel) { channel.drop_next_start(); });
+    const uint64_t ramp_from = step_at - uint64_t(ramp_lead);
+    for (int i = 0; i < ramp_symbols; i++) {
+      bench.channel().jump(ramp_from + uint64_t(i), ramp_rate, 3);
+    }
+    bench.on_after([estimates](Bench& b) {
+      const Model::Probe probe = b.model().probe();
+      std::array<int, 7>& row = (*estimates)[probe.out_cycle];
+      for (int j = 0; j < 7; j++) row[size_t(j)] = probe.out_phase[0][size_t(16 * j)] & 15;
+    });
+  };
+
+  // unwrapper steps of X near the gap
+  plan.finish = [=](Bench&) {
+    std::string steps;
+    std::vector<uint64_t> down_steps;
+    int previous = -1;
+    for (const auto& [cycle, row] : *estimates) {
+      for (int j = 0; j < 7; j++) {
+        const int b = row[size_t(j)];
+        const uint64_t position = cycle * kLanes + uint64_t(16 * j);
+        if (previous >= 0 && cycle + 1 >= n && cycle <= n + 10) {
+          const int d = b - previous;
+          if (d > 8) down_steps.push_back(position);
+          if (d > 8 || d < -8) steps += std::string(d > 8 ? " down " : " up ") + position_text(position);
+        }
+        previous = b;
+      }
+    }
+    note("unwrapper steps of X in the model, cycles %llu to %llu:%s",
+         static_cast<unsigned long long>(n), static_cast<unsigned long long>(n + 10),
+         steps.empty() ? " none" : steps.c_str());
+    uint64_t last_down = 0;
+    for (uint64_t position : down_steps) {
+      if (position > (n + 7) * kLanes && position <= (n + 8) * kLanes) last_down = position;
+    }
+    require(last_down == step_at,
+            "test construction: the last down-step of X in the interval of " +
+                position_text((n + 8) * kLanes) + " should be at " + position_text(step_at));
+  };
+  run_slip_sequence(run, plan);
 }
 
 }  // namespace top

@@ -34,6 +34,7 @@ CPR_TOP_TESTS := \
 	cpr_top_commit_frame_start cpr_top_commit_pending cpr_top_settings_midstream cpr_top_commit_random \
 	cpr_top_jump_pilot cpr_top_jump_boundary cpr_top_jump_double cpr_top_frequency_steps \
 	cpr_top_slip_start_t7 cpr_top_slip_start_t8 cpr_top_jump_random_p28 \
+	cpr_top_slip_second_jump cpr_top_slip_after_acquisition cpr_top_slip_gap \
 	cpr_top_zero_input cpr_top_saturated_input cpr_top_zero_queue \
 	cpr_top_frame_missing cpr_top_frame_stray cpr_top_frame_moved \
 	cpr_top_bypass_toggle cpr_top_correction_off_jump cpr_top_restart_meets_slip \
