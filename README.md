@@ -354,6 +354,7 @@ Features:
 | Tracking, 13.3 dB, 10^7 symbols per polarization | bit error rate at most 1.25 times that at ideal phase | met: 1.5858e-2 against 1.4548e-2, ratio 1.090 (B = 16) | `make cpr-measure` (`cpr_measure_tracking`) |
 | Slips, 10^8 symbols per polarization | at most 1e-6 of data symbols with a quarter-turn error | met: 16 (X) and 0 (Y) of 98,214,600, 1.6e-7 | `make cpr-measure` (`cpr_measure_slips`) |
 | 1,000 injected jumps of +-pi/2 and pi | every jump corrected, at most P = 56 data symbols in error each | met: all corrected, at most 55 | `make cpr-measure` (`cpr_measure_jumps`) |
+| 1,000 injected jumps each at P = 28, V = 8 and T = 6, 7 and 8 (K = 2) | every jump corrected, at most P = 28 data symbols in error each | met: all corrected, at most 27 at each T | `make cpr-measure` (`cpr_measure_jumps`) |
 
 The measurements run the bit-exact model on channels that
 `dv/cpr/scripts/cpr_channel.py` writes, with the reset settings (P = 56,
@@ -428,7 +429,7 @@ the register block and its header (`cpr_ctrl_unit`, `cpr_ctrl_header`), of
 the metric with the estimator against a plain BPS (`cpr_unit_bps`), of the
 pilot detector (`cpr_unit_pilot`), the frame flywheel (`cpr_unit_frame`) and
 the delay line with its queue (`cpr_unit_delay`), each against a reference
-written from the specification, and 33 top-level tests (32 on their own
+written from the specification, and 39 top-level tests (38 on their own
 seeds and the soak again from a random start) that compare every output pin
 with the model every cycle and check stated outcomes against the symbols
 that were sent (`dv/cpr/harness/`). Lint and elaboration cover the top
