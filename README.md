@@ -95,9 +95,8 @@ feature, data corruption or hang.
 The carrier recovery block has every unit built, wired into `cyb_cpr` and
 tested there, and meets its correction and latency targets, but it is not
 released. Every unit passes its layout, sign-off, equivalence and netlist
-checks, but synthesis of the whole top puts it 202 ps short of the clock
-by its own timing of the whole, the metric and the derotator miss 480 MHz
-with ideal clocks, and its share of CI is above its aim (see the known
+checks, but the whole top synthesized as one run misses the layout
+estimate, the metric and the derotator miss 480 MHz with ideal clocks, and its share of CI is above its aim (see the known
 issues).
 
 `.ci/run` was run from a clean clone with an empty HOME on the 8-core
@@ -371,7 +370,7 @@ listed beside it.
 | `cyb_cpr_estimate` (one of 2) | 37,167 | 4,463 | +24.7 | +33.6 |
 | `cyb_cpr_rotate` (one of 2) | 104,109 | 18,279 | +2.5 | -124.1 |
 | `cyb_cpr_frame` | 718 | 168 | +227.3 | +124.2 |
-| `cyb_cpr_pilot` (one of 2) | 1,485 | 337 | +515.4 | +532.4 |
+| `cyb_cpr_pilot` (one of 2) | 1,760 | 364 | +546.1 | +514.0 |
 | `cyb_cpr_delay` with its queue (one of 2) | 99,200 | 45,185 | +148.8 | +216.0 |
 | `cyb_cpr_ctrl` | 4,508 | 1,007 | +196.0 | +269.0 |
 
@@ -394,7 +393,7 @@ hold buffers that the flow adds.
 |---|---|---|---|---|---|---|---|---|---|
 | `cyb_cpr_ctrl` | whole | 4,834 | +316.2 / 0 | +18.8 / 0 | +599.5 / 0 | +13.2 / 0 | 0 | 0 | proved |
 | `cyb_cpr_frame` | whole | 941 | +655.4 / 0 | +22.2 / 0 | +754.2 / 0 | +16.0 / 0 | 0 | 0 | proved |
-| `cyb_cpr_pilot` | whole | 1,593 | +846.8 / 0 | +15.7 / 0 | +1,163.3 / 0 | +10.6 / 0 | 0 | 0 | proved |
+| `cyb_cpr_pilot` | whole | 1,874 | +814.2 / 0 | +25.3 / 0 | +1,180.8 / 0 | +14.7 / 0 | 0 | 0 | proved |
 | `cyb_cpr_estimate` | whole (37,167 at synthesis) | 41,025 | +323.9 / 0 | +9.3 / 0 | +902.5 / 0 | +7.5 / 0 | 0 | 0 | proved |
 | `cyb_cpr_metric` | `NUM_SYMBOLS=8` (26,641 at synthesis) | 27,818 | +83.7 / 0 | +16.8 / 0 | +1,101.5 / 0 | +9.9 / 0 | 0 | 0 | proved |
 | `cyb_cpr_rotate` | `NUM_LANES=32` (30,257 at synthesis) | 33,602 | +428.9 / 0 | +18.4 / 0 | +1,064.6 / 0 | +9.7 / 0 | 0 | 0 | proved |
@@ -406,10 +405,10 @@ Synthesized netlists run from X in the four-state simulator
 (`make pnr-netlist`, `dv/netlist/README.rst`). The register block runs under
 its own testbench. The framer, the pilot detector, the delay line at 112
 lanes, and the seven metrics with the estimator replay the pins of their
-unit tests' RTL runs. The whole top is synthesized at full size, 1,274,559
-cells in 83 s and 3.0 GB, and its netlist replays the pins of
+unit tests' RTL runs. The whole top is synthesized at full size, 1,276,199
+cells in 92 s and 3.0 GB, and its netlist replays the pins of
 `cpr_top_jump_double` (355 cycles with two slips, three losses of lock and
-four acquisitions) in 16 s and 1.9 GB. Each replay left reset with every
+four acquisitions) in 15 s and 2.0 GB. Each replay left reset with every
 control output known and agreed with the RTL at every compared bit, and so
 did a replay of `cpr_top_random_gaps` (3,246 cycles) made by hand. The
 register block's netlist passes its unit testbench, after a race of that
@@ -419,10 +418,10 @@ bench in the four-state simulator was removed from its counter loads.
 |---|---|---|---|
 | `cyb_cpr_ctrl` under `tb_cyb_cpr_ctrl` | 4,508 | 223,501 | pass |
 | `cyb_cpr_frame`, unit test replayed | 739 | 54,939 | pass |
-| `cyb_cpr_pilot`, unit test replayed | 1,485 | 24,179 | pass |
+| `cyb_cpr_pilot`, unit test replayed | 1,760 | 25,544 | pass |
 | `cyb_cpr_delay`, 112 lanes, unit test replayed | 99,292 | 4,889 | pass |
 | 7 x `cyb_cpr_metric` and `cyb_cpr_estimate`, unit test replayed | 410,862 | 20,012 | pass |
-| `cyb_cpr`, `cpr_top_jump_double` replayed | 1,274,559 | 355 | pass |
+| `cyb_cpr`, `cpr_top_jump_double` replayed | 1,276,199 | 355 | pass |
 
 Verification in CI: the model's self-test (`cpr_model_test`), unit tests of
 the register block and its header (`cpr_ctrl_unit`, `cpr_ctrl_header`), of
@@ -481,14 +480,15 @@ Each line is a missed target, a failing test or a part not yet built.
   than one soft bank with one buffer, the soft stage and the top.
 - The full-size set stays outside CI, because its build alone takes 18
   minutes.
-- The carrier recovery top synthesized as one run meets the layout
-  estimate by 2.6 ps on its worst path (-430.6 ps with ideal clocks), from
+- The carrier recovery top synthesized as one run misses the layout
+  estimate by 29.2 ps on its worst path (-440.2 ps with ideal clocks), from
   a metric's symbol register to its group sum, so the synthesis check of
-  `pnr-netlist-cpr_top` passes. Synthesis also times the whole top again
+  `pnr-netlist-cpr_top` fails. Synthesis also times the whole top again
   with the estimate's wires and ideal clocks, and by that timing its own
-  summary of the run puts the clock 202 ps short. The check reads only the
-  paths of the estimate, so we do not count the top as meeting 480 MHz.
-  The metric synthesized alone meets it.
+  summary of the run puts the clock 234 ps short. The check reads only the
+  paths of the estimate, which is weaker than that summary: an earlier run
+  of the same top passed the check by 2.6 ps while its summary gave
+  202 ps short. The metric synthesized alone meets the estimate.
 - With ideal clocks the carrier recovery metric is 187.8 ps and the
   derotator 124.1 ps short of 480 MHz (`make synth-<unit>`). The layout
   estimate meets the clock in both, and their layouts at reduced size meet
