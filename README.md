@@ -486,9 +486,8 @@ Each line is a missed target, a failing test or a part not yet built.
   `pnr-netlist-cpr_top` fails. Synthesis also times the whole top again
   with the estimate's wires and ideal clocks, and by that timing its own
   summary of the run puts the clock 234 ps short. The check reads only the
-  paths of the estimate, which is weaker than that summary: an earlier run
-  of the same top passed the check by 2.6 ps while its summary gave
-  202 ps short. The metric synthesized alone meets the estimate.
+  paths of the estimate, so it can pass while that summary reports a miss.
+  The metric synthesized alone meets the estimate.
 - With ideal clocks the carrier recovery metric is 187.8 ps and the
   derotator 124.1 ps short of 480 MHz (`make synth-<unit>`). The layout
   estimate meets the clock in both, and their layouts at reduced size meet
