@@ -349,12 +349,14 @@ previous settings are the reset settings.
 
 Events apply in the order they were issued, and by these rules no event lies
 before the previous one. An output cycle of one polarization holds at most
-one restart, which lies at lane 0, and at most two other events. A slip or
-acquisition event of input cycle n waits from tick n + 16 until its output
-cycle, so at most 18 of them wait at once in a polarization, within
-QUEUE_DEPTH. For example, with P = 28 and V = T = 1 a
-slip declared on cycle f can start at lane 57 of f after the restart at lane
-0, and a slip declared on f + 1 can start at lane 85 of f.
+one restart, which lies at lane 0, and at most two other events. For
+example, with P = 28 and V = T = 1 a slip declared on cycle f can start at
+lane 57 of f after the restart at lane 0, and a slip declared on f + 1 can
+start at lane 85 of f.
+
+A slip or acquisition event of input cycle n waits from tick n + 16 until
+its output cycle, so at most 18 of them wait at once in a polarization,
+within QUEUE_DEPTH.
 
 Exit
 ----
