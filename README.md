@@ -497,6 +497,13 @@ Each line is a missed target, a failing test or a part not yet built.
   lanes. Carry-save group sums, shared products, copied registers, Booth
   digits one stage earlier and smaller multipliers were tried, and none
   made the ideal-clock slack positive.
+- A jump of the carrier recovery's input while framing is in doubt is
+  corrected from the symbol after the last pilot that agreed before the
+  doubt, because a step after the doubt cannot be placed against it. The
+  symbols between that pilot and the jump then leave with a wrong
+  correction, 309 of them in the model's self-test case of two missing
+  frame starts at F = 2 (`cpr_model_test`, "intervals in doubt"). The bound
+  of the specification's "Slip position" holds only with framing confirmed.
 - Mutant rows 38 and 41 of the carrier recovery (reset values of two
   registers of the pilot detector that are read only behind an issue flag)
   are waived. The equivalence check gave no answer in 30 minutes.
