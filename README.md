@@ -96,15 +96,15 @@ The carrier recovery block has every unit built, wired into `cyb_cpr` and
 tested there, and meets its correction and latency targets, but it is not
 released. Every unit passes its layout, sign-off, equivalence and netlist
 checks, but the whole top synthesized as one run misses the layout
-estimate, the metric and the derotator miss 480 MHz with ideal clocks, and its share of CI is above its aim (see the known
-issues).
+estimate, and the metric and the derotator miss 480 MHz with ideal clocks
+(see the known issues).
 
 `.ci/run` was run from a clean clone with an empty HOME on the 8-core
-development machine while layout and proof runs shared it. Every group
-passed, 359 checks with no failure in 42 minutes (lint 194 s, test 483 s,
-elab 79 s, coverage 152 s, mutants 1,328 s, formal 251 s). The carrier
-recovery's proofs joined `make formal` after that run, and the group then
-passed alone from a clean clone with 24 checks in 346 s.
+development machine, with nothing else running. Every group passed, 371
+checks with no failure in 25 minutes (lint 128 s, test 342 s, elab 62 s,
+coverage 75 s, mutants 660 s, formal 206 s). By the serial times of its
+checks the carrier recovery holds about a third of that work (706 of the
+mutant group's 2,205 s), which puts its share near 8 of the 25 minutes.
 
 ## Measured results
 
@@ -125,7 +125,7 @@ the RTL.
 | Line coverage of the RTL | 90% | 99.5% (1,653 of 1,662) | `make coverage` |
 | Branch coverage of the RTL | 90% | 98.2% (279 of 284) | `make coverage` |
 | Test plan cover points | all hit | 39 of 39 | `make coverage` |
-| CI time, all six groups | about 30 minutes | 33 minutes on 8 cores, with layout runs beside it | `.ci/run` |
+| CI time, all six groups | about 30 minutes | 25 minutes on 8 cores from a clean clone, 371 checks (lint 128 s, test 342 s, elab 62 s, coverage 75 s, mutants 660 s, formal 206 s) | `.ci/run` |
 | Full size (TP_LANES = 93): full rate, tp 93 to 1 and back mid-stream, saturated LLRs, random commits | bit-exact against the model | met: 4 of 4 | `make test-full-size` |
 | 1,000 random commits under full-rate traffic at TP_LANES = 93 | bit-exact, final epoch 1000 | met: 808 blocks, 14,783 cycles | `make test-long` (`top_commit_1000_tp93`) |
 
@@ -435,10 +435,11 @@ that were sent (`dv/cpr/harness/`). Lint and elaboration cover the top
 (`lint-verilator-cpr`, `lint-verilator-full-cpr`, `lint-slang-cpr`,
 `elab-cpr`).
 
-`make coverage` reports the carrier recovery apart from the decoder: 953 of
-953 lines, 212 of 212 branches and 76 of 76 cover points, from its unit
-tests and top-level tests, with three package functions excluded for their
-reasons (`coverage-cpr-*`, `dv/coverage/README.rst`). `make formal` proves
+`make coverage` reports the carrier recovery apart from the decoder: 1,015
+of 1,015 lines, 218 of 218 branches and 80 of 80 cover points, from its unit
+tests and top-level tests, with three package functions and the frame
+unit's slot table function excluded for their reasons (`coverage-cpr-*`,
+`dv/coverage/README.rst`). `make formal` proves
 five properties on the real RTL at full size by k-induction: the unwrapping
 prefix against the sequential rule, the queue and the exit (every event due
 exactly once, in order, at its lane, at most 18 waiting), every taken cycle
@@ -514,10 +515,6 @@ Each line is a missed target, a failing test or a part not yet built.
 - The carrier recovery cover point of a full queue less one counts an event
   from the pilot detector's event register, one tick before the queue takes
   it. The queue's own count never passes 18 by the specification's rules.
-- The carrier recovery's share of CI is about 15 minutes on the shared
-  8-core machine, against the aim of about ten: some 8 minutes of
-  mutants, 3 of proofs, and the harness build and tests. Its proofs' twins
-  in Verilator already run outside CI (`make cpr-formal-verilator`).
 - No synthesized netlist of the decoder top has run a top-level test. The top at
   TP_LANES = 4 is at least 19.3 million cells, which needs about 70 GB to
   synthesize, so each unit's netlist runs under its own unit testbench
