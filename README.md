@@ -410,7 +410,8 @@ cells in 92 s and 3.0 GB, and its netlist replays the pins of
 `cpr_top_jump_double` (355 cycles with two slips, three losses of lock and
 four acquisitions) in 15 s and 2.0 GB. Each replay left reset with every
 control output known and agreed with the RTL at every compared bit, and so
-did a replay of `cpr_top_random_gaps` (3,246 cycles) made by hand. The
+did a replay of `cpr_top_random_gaps` (3,246 cycles, `make
+pnr-netlist-cpr_top NETLIST_CPR_TOP_TEST=cpr_top_random_gaps`). The
 register block's netlist passes its unit testbench, after a race of that
 bench in the four-state simulator was removed from its counter loads.
 
