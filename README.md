@@ -452,7 +452,8 @@ waived. The units' layouts and netlist runs are in the tables below.
 
 ## Known issues
 
-Each line is a missed target, a failing test or a part not yet built.
+Each line is a missed target, a failing test, a part not yet built or a
+known weakness.
 
 - The window misses the requirements' about 3.4 Mb in ASAP7 SRAM macros.
   It holds 7,411,508 flip-flops and no macro (`make synth`, window parts),
