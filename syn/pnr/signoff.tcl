@@ -23,6 +23,18 @@ foreach corner {WC BC} {
   }
 }
 
+# Constraints
+#
+# Every input and output port must have its delays, every endpoint a check,
+# every register a clock, and no combinational loop may be left. The command
+# lists what it finds in the log and returns 0 then.
+set constrained [check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints \
+  -no_clock -loops]
+set channel [open $signoff_file a]
+puts $channel "== constraints"
+puts $channel [expr {$constrained ? "constraints complete" : "constraints incomplete"}]
+close $channel
+
 # Routing and cells
 #
 # A signal net with two or more pins and no wire is unrouted. Cells count
