@@ -112,6 +112,12 @@ def main():
     for key in ("signal nets", "unrouted nets", "cells"):
         if key not in counts:
             fail(f"{signoff}: no line '{key}'")
+    if "constraints" not in sections:
+        fail(f"{signoff}: no section 'constraints'")
+    constraint_lines = [line for _, line in sections["constraints"] if line]
+    if constraint_lines not in (["constraints complete"], ["constraints incomplete"]):
+        fail(f"{signoff}: unparsed constraints section: {constraint_lines}")
+    constrained = constraint_lines == ["constraints complete"]
     if "end" not in sections:
         fail(f"{signoff}: cut short, no end section")
 
@@ -148,6 +154,8 @@ def main():
             problems.append(f"{check} slack {worst:.1f} ps at {corner}")
     if drc:
         problems.append(f"{drc} router DRC violations")
+    if not constrained:
+        problems.append("ports without delays, unconstrained endpoints, unclocked registers or loops (layout log)")
     if counts["unrouted nets"]:
         problems.append(f"{counts['unrouted nets']} unrouted nets")
     if seconds == "?":
