@@ -25,14 +25,84 @@ foreach corner {WC BC} {
 
 # Constraints
 #
-# Every input and output port must have its delays, every endpoint a check,
-# every register a clock, and no combinational loop may be left. The command
-# lists what it finds in the log and returns 0 then.
-set constrained [check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints \
-  -no_clock -loops]
+# Every endpoint must have a check, every register a clock, and no
+# combinational loop may be left. check_setup lists what it finds in the log
+# and returns 0 then. It also finds a port with no delay at all, but not one
+# that lacks only its minimum or only its maximum delay.
+set setup_clean [check_setup -verbose -no_input_delay -no_output_delay \
+  -unconstrained_endpoints -no_clock -loops]
+
+# Port delays
+#
+# Each data input needs a minimum and a maximum input delay, and each output
+# a minimum and a maximum output delay, for rising and for falling data. The
+# timer writes the delays it holds as SDC, and a separate interpreter reads
+# that file back with the two delay commands replaced by a recorder. A
+# command without -min or -max sets both, one without -rise or -fall sets
+# both. Every other command of the file is read and ignored.
+proc port_delay_gaps {sdc_file} {
+  set channel [open $sdc_file r]
+  set text [read $channel]
+  close $channel
+  set reader [interp create -safe]
+  $reader eval {
+    proc unknown {args} {}
+    proc get_ports {args} { return [lindex $args end] }
+    proc get_pins {args} { return {} }
+    proc get_clocks {args} { return {} }
+    proc port_delay {kind args} {
+      set levels {}
+      set edges {}
+      foreach word [lrange $args 0 end-1] {
+        switch -- $word {
+          -min - -max { lappend levels [string range $word 1 end] }
+          -rise - -fall { lappend edges [string range $word 1 end] }
+        }
+      }
+      if {$levels eq {}} { set levels {min max} }
+      if {$edges eq {}} { set edges {rise fall} }
+      foreach port [lindex $args end] {
+        foreach level $levels {
+          foreach edge $edges {
+            set ::held($kind,$port,$level,$edge) 1
+          }
+        }
+      }
+    }
+    proc set_input_delay {args} { port_delay input {*}$args }
+    proc set_output_delay {args} { port_delay output {*}$args }
+  }
+  $reader eval $text
+  set gaps {}
+  foreach {kind ports} [list input [all_inputs -no_clocks] output [all_outputs]] {
+    foreach port $ports {
+      set name [get_full_name $port]
+      foreach level {min max} {
+        foreach edge {rise fall} {
+          if {![$reader eval [list info exists ::held($kind,$name,$level,$edge)]]} {
+            lappend gaps "port $name: no $level $kind delay for $edge"
+          }
+        }
+      }
+    }
+  }
+  interp delete $reader
+  return $gaps
+}
+
+set delays_file [file join $::env(RESULTS_DIR) 6_signoff_delays.sdc]
+write_sdc -no_timestamp $delays_file
+set gaps [port_delay_gaps $delays_file]
+
 set channel [open $signoff_file a]
 puts $channel "== constraints"
-puts $channel [expr {$constrained ? "constraints complete" : "constraints incomplete"}]
+puts $channel [expr {$setup_clean ? "check_setup clean" : "check_setup findings"}]
+puts $channel "port delays missing [llength $gaps]"
+foreach gap [lrange $gaps 0 19] {
+  puts $channel $gap
+}
+set complete [expr {$setup_clean && [llength $gaps] == 0}]
+puts $channel [expr {$complete ? "constraints complete" : "constraints incomplete"}]
 close $channel
 
 # Routing and cells
