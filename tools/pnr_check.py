@@ -22,6 +22,10 @@ SKIPPED = [
 GROUP_SLACK = re.compile(r"^(\S+)\s+(-?[0-9.]+)$")
 ENDPOINT = re.compile(r"^(\S+)(?: \(\S+\))?\s+-?[0-9.]+\s+-?[0-9.]+\s+(-?[0-9.]+) \((MET|VIOLATED)\)$")
 COUNT = re.compile(r"^(signal nets|unrouted nets|cells) ([0-9]+)$")
+SETUP_CHECK = re.compile(r"^check_setup (clean|findings)$")
+DELAY_GAPS = re.compile(r"^port delays missing ([0-9]+)$")
+DELAY_GAP = re.compile(r"^port \S+: no (min|max) (input|output) delay for (rise|fall)$")
+GAPS_LISTED = 20
 ROUTE_VIOLATIONS = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = ([0-9]+)\.")
 
 
@@ -114,10 +118,29 @@ def main():
             fail(f"{signoff}: no line '{key}'")
     if "constraints" not in sections:
         fail(f"{signoff}: no section 'constraints'")
-    constraint_lines = [line for _, line in sections["constraints"] if line]
-    if constraint_lines not in (["constraints complete"], ["constraints incomplete"]):
-        fail(f"{signoff}: unparsed constraints section: {constraint_lines}")
-    constrained = constraint_lines == ["constraints complete"]
+    constraint_lines = [(number, line) for number, line in sections["constraints"] if line]
+    if len(constraint_lines) < 3:
+        fail(f"{signoff}: constraints section cut short")
+    (setup_number, setup_line), (gaps_number, gaps_line) = constraint_lines[:2]
+    setup = SETUP_CHECK.match(setup_line)
+    if not setup:
+        fail(f"{signoff}:{setup_number}: unparsed line: {setup_line}")
+    gaps = DELAY_GAPS.match(gaps_line)
+    if not gaps:
+        fail(f"{signoff}:{gaps_number}: unparsed line: {gaps_line}")
+    gap_count = int(gaps.group(1))
+    listed = constraint_lines[2:-1]
+    for number, line in listed:
+        if not DELAY_GAP.match(line):
+            fail(f"{signoff}:{number}: unparsed line: {line}")
+    if len(listed) != min(gap_count, GAPS_LISTED):
+        fail(f"{signoff}: {len(listed)} port delay gaps listed of {gap_count}")
+    verdict_number, verdict = constraint_lines[-1]
+    if verdict not in ("constraints complete", "constraints incomplete"):
+        fail(f"{signoff}:{verdict_number}: unparsed line: {verdict}")
+    constrained = setup.group(1) == "clean" and gap_count == 0
+    if constrained != (verdict == "constraints complete"):
+        fail(f"{signoff}:{verdict_number}: verdict disagrees with the lines above it")
     if "end" not in sections:
         fail(f"{signoff}: cut short, no end section")
 
@@ -155,7 +178,9 @@ def main():
     if drc:
         problems.append(f"{drc} router DRC violations")
     if not constrained:
-        problems.append("ports without delays, unconstrained endpoints, unclocked registers or loops (layout log)")
+        problems.append("constraints incomplete: a port without its minimum or maximum delay "
+                        "(sign-off report), or an unconstrained endpoint, unclocked register "
+                        "or loop (check_setup in the layout log)")
     if counts["unrouted nets"]:
         problems.append(f"{counts['unrouted nets']} unrouted nets")
     if seconds == "?":
