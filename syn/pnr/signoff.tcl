@@ -39,7 +39,8 @@ set setup_clean [check_setup -verbose -no_input_delay -no_output_delay \
 # timer writes the delays it holds as SDC, and a separate interpreter reads
 # that file back with the two delay commands replaced by a recorder. A
 # command without -min or -max sets both, one without -rise or -fall sets
-# both. Every other command of the file is read and ignored.
+# both. A delay without -clock is never timed, so it is not counted. Every
+# other command of the file is read and ignored.
 proc port_delay_gaps {sdc_file} {
   set channel [open $sdc_file r]
   set text [read $channel]
@@ -53,12 +54,15 @@ proc port_delay_gaps {sdc_file} {
     proc port_delay {kind args} {
       set levels {}
       set edges {}
+      set clocked 0
       foreach word [lrange $args 0 end-1] {
         switch -- $word {
           -min - -max { lappend levels [string range $word 1 end] }
           -rise - -fall { lappend edges [string range $word 1 end] }
+          -clock { set clocked 1 }
         }
       }
+      if {!$clocked} { return }
       if {$levels eq {}} { set levels {min max} }
       if {$edges eq {}} { set edges {rise fall} }
       foreach port [lindex $args end] {
