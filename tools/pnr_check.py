@@ -42,6 +42,8 @@ def read_sections(path):
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if line.startswith("== "):
             current = line[3:]
+            if current in sections:
+                fail(f"{path}:{number}: section '{current}' a second time")
             sections[current] = []
         elif current is None:
             fail(f"{path}:{number}: text before the first section")
