@@ -221,9 +221,13 @@ LRP slice and the hard stage, which have no size parameter. The selector slice i
 (`LANES=2`), so its full-size timing rests on `make synth`, and the window
 by one soft bank with one buffer of 864-bit tiles. Port delays count from
 the clock's arrival at one of the unit's own registers at each corner, with
-separate minimum and maximum budgets. Slack is the worst slack and the
-total negative slack in ps. Cells include the port and hold buffers that
-the flow adds. Every row was laid out again on the RTL of this release.
+separate minimum and maximum budgets, and the sign-off check fails a unit
+when a data port lacks either (`tools/README.rst`). Slack is the worst slack
+and the total negative slack in ps. Cells include the port and hold buffers
+that the flow adds. Every row of this table and of the carrier recovery's
+comes from `make -j2 pnr` on the current RTL and scripts, with
+`PNR_CORES=4`, and every sign-off report of that run has its constraints
+section complete.
 
 | Unit | Size | Cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|
@@ -237,10 +241,10 @@ the flow adds. Every row was laid out again on the RTL of this release.
 | `cyb_lrp_codeword` | whole | 175,933 | +241.3 / 0 | +35.3 / 0 | +853.9 / 0 | +10.1 / 0 | 0 | 0 | proved |
 | `cyb_hiho` | whole | 361,965 | +280.0 / 0 | +18.9 / 0 | +937.0 / 0 | +7.8 / 0 | 0 | 0 | proved |
 
-The LRP slice and the hard stage were laid out with `PNR_CORES=2` on the
-shared machine. The layout took 5.5 and 11 minutes and the equivalence proof
-about 2 and 8 minutes. Sampled every 20 s, the run used at most 3.5 GB and
-7.3 GB, both in the proof, and 2.5 GB and 4.5 GB in layout.
+In that run the layout of the LRP slice took 4.2 minutes and that of the
+hard stage 8.0, at a peak of 2.6 GB and 4.7 GB, and their equivalence proofs
+took 1.4 and 8.5 minutes. The whole run, two units at a time and with the
+netlist tests, took 46 minutes.
 
 The egress counts corrected bits per row as the group enters its read
 register. Counted over the whole group in one sum, its equivalence proof
@@ -399,7 +403,7 @@ hold buffers that the flow adds.
 | `cyb_cpr_rotate` | `NUM_LANES=32` (30,257 at synthesis) | 33,602 | +428.9 / 0 | +18.4 / 0 | +1,064.6 / 0 | +9.7 / 0 | 0 | 0 | proved |
 | `cyb_cpr_delay` with its queue | `NUM_LANES=32` (29,552 at synthesis) | 32,451 | +940.0 / 0 | +15.9 / 0 | +1,203.2 / 0 | +9.4 / 0 | 0 | 0 | proved |
 
-Each layout took under two minutes with `PNR_CORES=4`.
+Each layout took under two and a half minutes.
 
 Synthesized netlists run from X in the four-state simulator
 (`make pnr-netlist`, `dv/netlist/README.rst`). The register block runs under
@@ -483,6 +487,12 @@ known weakness.
   than one soft bank with one buffer, the soft stage and the top.
 - The full-size set stays outside CI, because its build alone takes 18
   minutes.
+- The layout's constraints check counts each port's minimum and maximum
+  delays, not each clock's. A port with both delays relative to one clock
+  and only a maximum relative to a second would pass, with hold from the
+  second clock untimed. A port name that holds a backslash is read as
+  lacking its delays, so such a unit would fail although its constraints
+  are complete. No unit has either today.
 - The carrier recovery top synthesized as one run misses the layout
   estimate by 29.2 ps on its worst path (-440.2 ps with ideal clocks), from
   a metric's symbol register to its group sum, so the synthesis check of
