@@ -101,10 +101,11 @@ estimate, and the metric and the derotator miss 480 MHz with ideal clocks
 
 `.ci/run` was run from a clean clone with an empty HOME on the 8-core
 development machine, with nothing else running. Every group passed, 371
-checks with no failure in 25 minutes (lint 128 s, test 342 s, elab 62 s,
-coverage 75 s, mutants 660 s, formal 206 s). By the serial times of its
-checks the carrier recovery holds about a third of that work (706 of the
-mutant group's 2,205 s), which puts its share near 8 of the 25 minutes.
+checks with no failure in 38 minutes (lint 165 s, test 456 s, elab 82 s,
+coverage 91 s, mutants 1,067 s, formal 373 s). By the serial times of its
+mutants and their clean runs the carrier recovery holds about 30% of the
+mutant group's work (1,066 of 3,510 s), which puts its share near 11 of the
+38 minutes.
 
 ## Measured results
 
@@ -125,7 +126,7 @@ the RTL.
 | Line coverage of the RTL | 90% | 99.5% (1,653 of 1,662) | `make coverage` |
 | Branch coverage of the RTL | 90% | 98.2% (279 of 284) | `make coverage` |
 | Test plan cover points | all hit | 39 of 39 | `make coverage` |
-| CI time, all six groups | about 30 minutes | 25 minutes on 8 cores from a clean clone, 371 checks (lint 128 s, test 342 s, elab 62 s, coverage 75 s, mutants 660 s, formal 206 s) | `.ci/run` |
+| CI time, all six groups | about 30 minutes | missed: 38 minutes on 8 cores from a clean clone, 371 checks (lint 165 s, test 456 s, elab 82 s, coverage 91 s, mutants 1,067 s, formal 373 s) | `.ci/run` |
 | Full size (TP_LANES = 93): full rate, tp 93 to 1 and back mid-stream, saturated LLRs, random commits | bit-exact against the model | met: 4 of 4 | `make test-full-size` |
 | 1,000 random commits under full-rate traffic at TP_LANES = 93 | bit-exact, final epoch 1000 | met: 808 blocks, 14,783 cycles | `make test-long` (`top_commit_1000_tp93`) |
 
@@ -485,6 +486,9 @@ known weakness.
   moved the hard stage's negative paths.
 - Not laid out: the selector slice at 93 lanes, the window parts other
   than one soft bank with one buffer, the soft stage and the top.
+- `.ci/run` took 38 minutes from a clean clone on the 8-core development
+  machine with nothing else running, against the requirements' about 30.
+  The mutant group is the largest share (1,067 s).
 - The full-size set stays outside CI, because its build alone takes 18
   minutes.
 - The layout's constraints check counts each port's minimum and maximum
